@@ -8,8 +8,6 @@ This document states what is seen at the ports and registers. It is the
 reference for the transaction model and the tests. Where the RTL and this
 document disagree, this document decides which one is fixed.
 
-The block builds charged candidates only so far. Sections that describe parts
-not built yet say so, and their registers already exist.
 
 Clock and reset
 ---------------
@@ -367,13 +365,75 @@ center_eta``. Its band is 0 when ``|g| < band_edge[0]``, else 1 when
 ``|g| < band_edge[1]``, else 2 when ``|g| < band_edge[2]``, else 3. The track
 is from the primary vertex (PV) when ``|z0_track - z0_vertex| < dz_cut[band]``.
 
+Linking
+-------
+
+Linking compares local coordinates. For two objects a and b the distance is
+``dR2 = (eta_a - eta_b)^2 + (phi_a - phi_b)^2``, with both differences taken
+of the region-local values (no wrap, up to 21 bits). Every stored object of the
+event takes part, core and halo alike, and empty slots never match. A limit
+``L`` is met when ``dR2 < L``, so a pair exactly at the limit does not link.
+
+Hadronic linking is track-centric. Each track links to the hadronic cluster
+with the smallest ``dR2`` that meets ``had_dr2_max``, the lower cluster slot
+on ties. Several tracks can link to one hadronic cluster.
+
+Electromagnetic and muon linking are object-centric and have two steps:
+
+1. Each EM cluster takes the track with the smallest ``dR2`` that meets
+   ``em_dr2_max``, the lower track slot on ties. Each muon does the same with
+   ``mu_dr2_max``.
+2. When two or more EM clusters take the same track, the one with the smaller
+   ``dR2`` keeps it, the lower cluster slot on ties, and the others are left
+   unlinked. They do not try another track. Muons are resolved the same way
+   among themselves.
+
+After these steps a track has at most one hadronic cluster, one EM cluster
+and one muon, and every EM cluster and muon has at most one track.
+
+Tags:
+
+- A track linked to a muon is a *muon track*.
+- An EM cluster is an *electron* when it is in the core, its track is not a
+  muon track, its quality is at least ``ele_quality_min`` and
+  ``|pt_em - pt_track| * 16 <= pt_track * ele_ep_tolerance``. Its track is an
+  *electron track*.
+
+A track claimed by a muon and by an EM cluster at once is therefore a muon
+track. Its EM cluster is no electron, nothing is subtracted from it, and it can
+give a photon like an unlinked cluster.
+
 Candidates
 ----------
 
 Each core track in slot ``s`` gives one charged candidate with input index
-``s``. Its id is h+ when ``charge`` is 1 and h- otherwise. Its pt, position,
-z0, d0 and quality are the track's, and its PV flag is the track's association.
-The built count of the event is the number of core tracks.
+``s``. Its id is mu+ or mu- for a muon track, e+ or e- for an electron track
+and h+ or h- otherwise, + when ``charge`` is 1. Its pt, position, z0, d0 and
+quality are the track's, and its PV flag is the track's association.
+
+Track subtraction uses every stored track, core and halo. A track adds to the
+*track sum* of its hadronic cluster, if it has one:
+
+- nothing when it is a muon track or an electron track,
+- ``pt_track - min(pt_track, pt_em)`` when it is linked to an EM cluster,
+  which keeps ``pt_em - min(pt_track, pt_em)`` for itself,
+- ``pt_track`` otherwise.
+
+Track sums saturate at 65535. The remainder of a hadronic cluster is
+``pt - sum`` when its pt exceeds its track sum and 0 otherwise. The remainder
+of an EM cluster is its pt less what its linked track took as above, or its
+full pt when it has no track or its track is a muon track.
+
+A core hadronic cluster in slot ``h`` gives a neutral hadron with input index
+``32 + h`` when its remainder ``r`` satisfies
+``r * 16 > res_k * had_res[min(15, pt >> 6)]``, where ``pt`` is the
+cluster's own pt. A core EM cluster in slot ``e`` that is not an electron
+gives a photon with input index ``56 + e`` by the same rule with ``em_res``.
+A neutral candidate takes the cluster's position and quality, its PV flag is
+0, and its pt is the remainder weighted by PUPPI.
+
+The built count of an event is the number of charged, neutral hadron and
+photon candidates.
 
 .. list-table:: Particle ids
    :header-rows: 1
@@ -397,8 +457,57 @@ The built count of the event is the number of core tracks.
      - mu-, mu+
      - ``THR_MUON``
 
-Neutral candidates, linking and PUPPI weights are not built yet. Their rules
-are in `Rules for the units not built yet`_.
+PUPPI weights
+-------------
+
+A charged candidate has weight 256 when it is from the PV and 0 otherwise, and
+its pt is never weighted. A neutral candidate is weighted from the PV tracks
+around it. Every step below is integer arithmetic, and ``>>`` is an
+arithmetic shift that rounds towards minus infinity. The three tables are
+stated as formulas and rounded half up.
+
+Cone sum. Each stored track with the PV flag is a *lane*. A lane is in the
+cone of a neutral when its ``dR2`` to the neutral satisfies
+``max(rmin_sq, 1) <= dR2 <= r0_sq``. Both limits belong to the cone. For each
+lane in the cone:
+
+- ``e = floor(log2(dR2))`` and ``m = ((dR2 << 9) >> e) - 512``, the nine bits
+  after the leading one,
+- ``RECIP[m] = round(2^20 / (1025 + 2m))``, ten bits,
+- ``p = pt^2``, ``pe = floor(log2(p))`` and ``pm = (p << 11) >> pe``, twelve
+  bits from the leading one, for a track pt above 0 (a lane of pt 0 adds 0),
+- the term is ``T = (pm * RECIP[m]) << (pe - e - 5)`` when ``pe - e - 5`` is 0
+  or more, and ``(pm * RECIP[m]) >> (e + 5 - pe)`` otherwise.
+
+``T`` is ``pt^2 / dR2`` in units of 2^-16, below 2^48. The sum ``S`` of the
+terms is exact and below 2^53, so it never saturates.
+
+Alpha. When ``S`` is 0 (no PV track in the cone) the weight is 0. Otherwise:
+
+- ``E = floor(log2(S))`` and ``q = ((S << 9) >> E) - 512``,
+- ``LN[q] = round(65536 * ln((1025 + 2q) / 1024))``,
+- ``alpha = (E * 45426 + LN[q] - 287060 + 128) >> 8``.
+
+``alpha`` is the natural log of the sum in GeV squared per radian squared, in
+units of 1/256. The constant 45426 is ln 2 and -287060 converts the units of
+``S``, both times 65536.
+
+Weight. The neutral's band follows from its global eta as for tracks, and
+``median`` and ``rms`` are that band's registers. With
+``d = alpha - median``:
+
+- ``d <= 0`` gives weight 0, a neutral exactly at the median included,
+- else ``rms = 0`` gives weight 256,
+- else with ``L = floor(log2(rms))``, ``inv = floor(2^(L + 16) / rms)`` and
+  ``i = (d * inv + 2^(L + 8)) >> (L + 9)``, the weight is 256 when
+  ``i >= 512`` and ``PROB[i] = round(256 * erf(i / (128 * sqrt(2))))``
+  otherwise.
+
+``i`` is ``128 * d / rms`` rounded, and ``PROB`` is the chi-squared cumulative
+probability with one degree of freedom of ``(i / 128)^2``.
+
+The weighted pt of a neutral with remainder ``r`` and weight ``w`` is
+``(r * w + 128) >> 8``. Its type bits carry ``min(255, w)``.
 
 Output candidate word
 ---------------------
@@ -579,9 +688,7 @@ Per-link counters count as their beats are received.
 Register map
 ~~~~~~~~~~~~
 
-Configuration registers are marked S (shadow). Fields marked "next" belong to
-units not built yet. They can be written and read back and will take effect
-when those units are built.
+Configuration registers are marked S (shadow).
 
 .. list-table::
    :header-rows: 1
@@ -630,7 +737,7 @@ when those units are built.
    * - 0x04C
      - ``SUPPRESS``
      - S
-     - 0: ``chs_enable``, 1; 24:16 ``weight_threshold`` (next), 26
+     - 0: ``chs_enable``, 1; 24:16 ``weight_threshold``, 26
    * - 0x050
      - ``THR_HADRON``
      - S
@@ -638,19 +745,19 @@ when those units are built.
    * - 0x054
      - ``THR_ELECTRON``
      - S
-     - 13:0, 4 (next)
+     - 13:0, 4
    * - 0x058
      - ``THR_MUON``
      - S
-     - 13:0, 4 (next)
+     - 13:0, 4
    * - 0x05C
      - ``THR_NEUTRAL``
      - S
-     - 13:0, 4 (next)
+     - 13:0, 4
    * - 0x060
      - ``THR_PHOTON``
      - S
-     - 13:0, 4 (next)
+     - 13:0, 4
    * - 0x064
      - ``BAND_EDGE01``
      - S
@@ -670,43 +777,43 @@ when those units are built.
    * - 0x074
      - ``HAD_DR2``
      - S
-     - 15:0 hadronic link limit on dR squared, 2101 (next)
+     - 15:0 hadronic link limit on dR squared, 2101
    * - 0x078
      - ``EM_DR2``
      - S
-     - 15:0 electromagnetic link limit, 525 (next)
+     - 15:0 electromagnetic link limit, 525
    * - 0x07C
      - ``MU_DR2``
      - S
-     - 15:0 muon link limit, 132 (next)
+     - 15:0 muon link limit, 132
    * - 0x080
      - ``ELE_TAG``
      - S
-     - 3:0 ``ele_quality_min``, 8; 15:8 ``ele_ep_tolerance``, 8 (next)
+     - 3:0 ``ele_quality_min``, 8; 15:8 ``ele_ep_tolerance``, 8
    * - 0x084
      - ``RES_K``
      - S
-     - 7:0 ``res_k``, unsigned 4.4, 0x20 (next)
+     - 7:0 ``res_k``, unsigned 4.4, 0x20
    * - 0x088
      - ``PUPPI_R2``
      - S
-     - 15:0 ``rmin_sq``, 5; 31:16 ``r0_sq``, 4727 (next)
+     - 15:0 ``rmin_sq``, 5; 31:16 ``r0_sq``, 4727
    * - 0x090 + 4b
      - ``PUPPI_MEDIAN[b]``
      - S
-     - 15:0 signed, 1/256 units, 1024 (next), b = 0 to 3
+     - 15:0 signed, 1/256 units, 1024, b = 0 to 3
    * - 0x0A0 + 4b
      - ``PUPPI_RMS[b]``
      - S
-     - 15:0 unsigned, 1/256 units, 512 (next), b = 0 to 3
+     - 15:0 unsigned, 1/256 units, 512, b = 0 to 3
    * - 0x100 + 4i
      - ``HAD_RES[i]``
      - S
-     - 15:0, 16 + 8i (next), i = 0 to 15
+     - 15:0, 16 + 8i, i = 0 to 15
    * - 0x140 + 4i
      - ``EM_RES[i]``
      - S
-     - 15:0, 8 + 4i (next), i = 0 to 15
+     - 15:0, 8 + 4i, i = 0 to 15
    * - 0x200 + 0x40n
      - link n counters
      - RO
@@ -815,38 +922,3 @@ Where requests meet
      - Those events finish and send their frames
    * - Frame decision with exactly 48 words waiting
      - The frame is written
-
-Rules for the units not built yet
----------------------------------
-
-These rules fix what the units still to be built will do, so that the
-registers and the frame do not change. The model implements them when the units are built.
-
-- Hadronic linking: each track, core or halo, links to the hadronic cluster
-  with the smallest dR squared below ``had_dr2_max``, lower cluster slot on
-  ties. dR squared is ``deta^2 + dphi^2`` in local units.
-- Electromagnetic and muon linking: each cluster or muon takes the track with
-  the smallest dR squared below its limit, lower track slot on ties. A track
-  claimed by two objects goes to the one with the smaller dR squared, lower
-  object slot on ties.
-- A core EM cluster linked to a track is an electron when its quality is at
-  least ``ele_quality_min`` and ``|pt_em - pt_track| * 16 <= pt_track *
-  ele_ep_tolerance``. The track then gives e- or e+ and the cluster gives no
-  photon.
-- A track linked to a muon gives mu- or mu+ and is subtracted from nothing.
-- A track that is neither muon nor electron and is linked to an EM cluster
-  subtracts at most the cluster pt there. The rest of its pt is added to its
-  linked hadronic cluster's track sum. Electron tracks never enter hadronic
-  sums. This keeps a charged pion that leaves a small EM deposit from being
-  counted twice.
-- A core hadronic cluster gives a neutral hadron (index 32 + slot) with pt
-  equal to its pt minus its track sum when that remainder exceeds
-  ``res_k * had_res[min(15, pt >> 6)] / 16``. A core EM cluster gives a photon
-  (index 56 + slot) by the same rule with ``em_res``, unless an electron used
-  it.
-- PUPPI: for a neutral, ``S`` is the sum over PV tracks with
-  ``rmin_sq <= dR^2 <= r0_sq`` of ``pt^2 / dR^2``. alpha is ln S in the
-  physical units of GeV and radians. The weight is the chi-squared cumulative
-  probability with one degree of freedom of ``((alpha - median) / rms)^2`` for
-  alpha above the band median, else 0. The weighted pt is pt times the weight.
-  Charged candidates are never weighted.

@@ -56,12 +56,18 @@ in event cycle n.
      - Track stream, slot s in cycle 66 + s
    * - 96
      - ``evt_start`` of event k+2 clears the bank's write side
+   * - 67 to 90
+     - Hadronic linker PE j loads cluster j as slot 0 passes it (67 + j)
+   * - 94 to 125
+     - Hadronic link of track slot s in cycle 94 + s
    * - 126
-     - Every link result final (linkers, not built yet)
+     - EM and muon links final, held for 48 cycles
    * - 128 to 143
-     - Hadronic sums (not built yet)
+     - Hadronic sums, two tracks a cycle
    * - 144 to 183
      - Arbiter window, slot s of both lanes in cycle 144 + s
+   * - 156 to 195
+     - Cone partial sums of neutral slot s in cycle 156 + s
    * - 176 to 215
      - PUPPI weight output, slot s in cycle 176 + s
    * - 180 to 219
@@ -268,11 +274,82 @@ The block counts events in flight (``evt_start_i`` up, ``frame_done_i`` down).
 gpf_pf_arbiter
 ~~~~~~~~~~~~~~
 
-Inputs: the track stream and its descriptor, ``cfg_i``, ``commit_now_i``.
-Outputs: ``slot_o`` (``slot_t``), ``lane_o`` (``lane_t [NumLanes-1:0]``) and
-``desc_o``, slot s in event cycle 144 + s for s = 0 to 39. Lane 0 carries the
-charged candidates in track slot order (slots 32 to 39 empty), lane 1 the 40
-neutral slots. The track copy holds three events in a ``gpf_ram_1r1w``.
+Inputs: the track stream and its descriptor, the hadronic link stream
+(``had_slot_i``, ``had_link_i``), the EM and muon links (``em_done_i``,
+``em_link_i``, ``mu_done_i``, ``mu_link_i``), the cluster read side
+(``had_i``, ``had_valid_i``, ``em_i``, ``em_valid_i``), ``cfg_i`` and
+``commit_now_i``. Outputs: ``slot_o`` (``slot_t``), ``lane_o``
+(``lane_t [NumLanes-1:0]``) and ``desc_o``, slot s in event cycle 144 + s for
+s = 0 to 39. Lane 0 carries the charged candidates in track slot order (slots
+32 to 39 empty). Lane 1 carries neutral slot s, the neutral hadron of
+hadronic slot s for s below 24 and the photon of EM slot s - 24 above, each
+with input index 32 + s and its unweighted remainder as pt. The track copy
+holds three events in a ``gpf_ram_1r1w``.
+
+The arbiter forms the 24 track sums in event cycles 128 to 143 from its copy of
+the track pts and link results, two tracks a cycle, so every neutral of the
+window sees its full sum. The window then reads the track copy for lane 0 and
+the cluster copy for lane 1. ``res_k`` and the resolution tables switch with
+the token when slot 0 of the track stream passes.
+
+gpf_had_linker
+~~~~~~~~~~~~~~
+
+A systolic array of 24 PEs. The track stream enters PE 0 and moves one PE a
+cycle. PE j loads hadronic cluster j from the read side when slot 0 of an event
+reaches it, and compares every later track of that event with its cluster. The
+running best (``dR2``, cluster slot) travels with the track, so the array
+needs no search. The ``had_dr2_max`` of an event enters with slot 0 and travels
+with the event, so two events in the array never share a limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``trk_slot_i``, ``trk_valid_i``, ``trk_i``, ``desc_i``
+     -
+     - Track stream, slot s in event cycle 66 + s
+   * - ``had_i``, ``had_valid_i``
+     - ``local_cluster_t [NumHad-1:0]``, ``[NumHad-1:0]``
+     - Read side of the regionizer
+   * - ``cfg_i``, ``commit_now_i``
+     -
+     - Shadow and immediate commit
+   * - ``res_slot_o``, ``res_o``
+     - ``slot_t``, ``had_link_t``
+     - Link of track slot s in event cycle 94 + s, 32 slots, unlinked for an
+       empty track slot
+
+gpf_em_linker and gpf_mu_linker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Object-centric arrays of 16 and 4 PEs. Each PE loads its object with slot 0
+and keeps the best track over the stream. A pipelined compare network then
+resolves tracks claimed twice. The EM linker also forms ``ele_ok`` (core,
+quality and E/p). The muon veto of the electron tag is applied in the arbiter,
+which sees both results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``trk_slot_i``, ``trk_valid_i``, ``trk_i``, ``desc_i``
+     -
+     - Track stream
+   * - ``em_i``, ``em_valid_i`` (``mu_i``, ``mu_valid_i``)
+     -
+     - Read side of the regionizer
+   * - ``cfg_i``, ``commit_now_i``
+     -
+     - Shadow and immediate commit
+   * - ``done_o``, ``link_o``
+     - 1, ``em_link_t [NumEm-1:0]`` (``mu_link_t [NumMu-1:0]``)
+     - ``done_o`` pulses in event cycle 126, when ``link_o`` shows the event's
+       links, held until the next event's pulse
 
 gpf_puppi_vertex
 ~~~~~~~~~~~~~~~~
@@ -283,14 +360,47 @@ Inputs: the track stream and descriptor, ``vtx_z0_i``, ``vtx_valid_i``,
 three events by ``set``. Set k mod 3 is final by event cycle 100 and held until
 event k+3 rewrites it.
 
+gpf_puppi_cone
+~~~~~~~~~~~~~~
+
+Four instances, parameter ``Slice`` (0 to 3), each with the 8 lanes of track
+slots ``8 * Slice`` to ``8 * Slice + 7``. Each keeps three lane sets by event
+number mod 3, written from the track stream, and compares every neutral of the
+arbiter's lane 1 with its 8 lanes in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``trk_slot_i``, ``trk_valid_i``, ``trk_i``, ``desc_i``
+     -
+     - Track stream (writes the lane set of ``desc_i.set``)
+   * - ``pv_i``
+     - ``[NumSets-1:0][NumTracks-1:0]``
+     - PV flags from the vertex unit
+   * - ``slot_i``, ``neutral_i``, ``neutral_desc_i``
+     - ``slot_t``, ``lane_t``, ``evt_desc_t``
+     - Arbiter lane 1, slot s in event cycle 144 + s
+   * - ``cfg_i``, ``commit_now_i``
+     -
+     - ``rmin_sq`` and ``r0_sq``, switched with the token at the first neutral slot
+   * - ``part_o``
+     - ``[ConePartW-1:0]``
+     - Partial sum of neutral slot s in event cycle 156 + s
+
 gpf_puppi_weight
 ~~~~~~~~~~~~~~~~
 
-Inputs: the arbiter's lanes, slot and descriptor, ``pv_i``, ``cfg_i``,
-``commit_now_i``. Outputs the same stream 32 cycles later (slot s in event cycle
-176 + s). Charged candidates take ``pv`` from ``pv_i[desc.set][index]`` and
-weight 256 when from the PV, else 0. The neutral lane passes at the same depth
-until the cone sum is built.
+Inputs: the arbiter's lanes, slot and descriptor, ``pv_i``, the four partial
+sums ``part_i``, ``cfg_i``, ``commit_now_i``. Outputs the same stream 32 cycles
+later (slot s in event cycle 176 + s). Charged candidates take ``pv`` from
+``pv_i[desc.set][index]`` and weight 256 when from the PV, else 0. Neutral
+candidates take the final sum, alpha, the band's median and reciprocal RMS,
+the probability table and the weighted pt. The reciprocal of each band's RMS
+comes from a shift-subtract sequence started when a new configuration is
+taken, well before the token's neutrals reach the unit.
 
 gpf_packer
 ~~~~~~~~~~

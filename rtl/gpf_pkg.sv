@@ -20,9 +20,11 @@ package gpf_pkg;
   localparam int unsigned SwapCycle = 64;
   localparam int unsigned TrackStreamCycle = 66;
   localparam int unsigned ReadSideLastCycle = 96;
-  localparam int unsigned LinkFinalCycle = 126;
+  localparam int unsigned HadLinkCycle = 94;  // hadronic link of track slot s in 94 + s
+  localparam int unsigned LinkFinalCycle = 126;  // EM and muon links valid, held 48 cycles
   localparam int unsigned SumsCycle = 128;
   localparam int unsigned ArbiterOutCycle = 144;
+  localparam int unsigned ConeOutCycle = 156;  // cone partial sum of neutral slot s in 156 + s
   localparam int unsigned PuppiOutCycle = 176;
   localparam int unsigned PackerOutCycle = 180;
   localparam int unsigned SorterDrainCycle = 222;
@@ -68,7 +70,11 @@ package gpf_pkg;
   localparam int unsigned HalfW = 9;  // core half-widths and halo widths
   localparam int unsigned BandEdgeW = 11;
   localparam int unsigned DzCutW = 10;
-  localparam int unsigned Dr2W = 16;
+  localparam int unsigned Dr2W = 16;  // dR squared limits
+  localparam int unsigned Dr2FullW = 2 * (LocalW + 1) - 1;  // dR squared of two local positions
+  localparam int unsigned HadSlotW = 5;
+  localparam int unsigned EmSlotW = 4;
+  localparam int unsigned MuSlotW = 2;
   localparam int unsigned WeightW = 9;  // 0 to 256, 1/256 units
   localparam int unsigned OutPtW = 14;  // 0.25 GeV
   localparam int unsigned OutZ0W = 10;  // 0.25 mm
@@ -174,6 +180,40 @@ package gpf_pkg;
     logic signed [LocalW-1:0] eta;
     logic [PtW-1:0]           pt;
   } local_muon_t;
+
+  // LINK RESULTS
+  typedef struct packed {
+    logic                linked;
+    logic [HadSlotW-1:0] cluster;
+  } had_link_t;  // per track
+
+  typedef struct packed {
+    logic                linked;
+    logic [TrkSlotW-1:0] track;
+    logic                ele_ok;  // core, quality and E/p met, before the muon veto
+  } em_link_t;  // per EM cluster
+
+  typedef struct packed {
+    logic                linked;
+    logic [TrkSlotW-1:0] track;
+  } mu_link_t;  // per muon
+
+  // PUPPI ARITHMETIC
+  localparam int unsigned TableIndexW = 9;  // reciprocal, log and probability tables
+  localparam int unsigned TableSize = 512;
+  localparam int unsigned RecipW = 10;  // RECIP entries
+  localparam int unsigned LnW = 16;  // LN entries, 1/65536
+  localparam int unsigned Pt2MantW = 12;  // pt squared mantissa from the leading one
+  localparam int unsigned Pt2ExpW = 5;
+  localparam int unsigned ConeTermW = 48;  // one lane, 2^-16 units
+  localparam int unsigned ConePartW = 51;  // sum of one 8-lane slice
+  localparam int unsigned ConeSumW = 53;  // sum of all 32 lanes
+  localparam int unsigned LanesPerSlice = 8;
+  localparam int unsigned NumSlices = NumTracks / LanesPerSlice;
+  localparam int unsigned AlphaW = 16;  // signed, 1/256
+  localparam int signed LnTwoQ16 = 45426;  // ln 2 times 65536
+  localparam int signed AlphaOffsetQ16 = -287060;  // unit conversion of the cone sum
+  localparam int unsigned ProbIndexW = 9;
 
   // CANDIDATES
   typedef struct packed {
