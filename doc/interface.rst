@@ -408,7 +408,7 @@ Candidates
 
 Each core track in slot ``s`` gives one charged candidate with input index
 ``s``. Its id is mu+ or mu- for a muon track, e+ or e- for an electron track
-and h+ or h- otherwise, + when ``charge`` is 1. Its pt, position, z0, d0 and
+and h+ or h- otherwise, + when the track's ``charge`` is 1. Its pt, position, z0, d0 and
 quality are the track's, and its PV flag is the track's association.
 
 Track subtraction uses every stored track, core and halo. A track adds to the
@@ -503,8 +503,11 @@ Weight. The neutral's band follows from its global eta as for tracks, and
   ``i >= 512`` and ``PROB[i] = round(256 * erf(i / (128 * sqrt(2))))``
   otherwise.
 
-``i`` is ``128 * d / rms`` rounded, and ``PROB`` is the chi-squared cumulative
-probability with one degree of freedom of ``(i / 128)^2``.
+``i`` is close to ``128 * d / rms`` rounded and can be one less, and the
+formula decides. ``PROB`` is the chi-squared cumulative probability with one
+degree of freedom of ``(i / 128)^2``. ``d`` ranges over 17 signed bits,
+``inv`` reaches 2^16 when ``rms`` is a power of two, so it has 17 bits, and
+``PROB`` entries reach 256 from ``i = 397``.
 
 The weighted pt of a neutral with remainder ``r`` and weight ``w`` is
 ``(r * w + 128) >> 8``. Its type bits carry ``min(255, w)``.

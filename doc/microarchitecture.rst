@@ -105,9 +105,14 @@ arbiter, ``suppressed`` by the packer) is final on that unit's last slot.
 
 The commit token travels in ``evt_desc_t.commit``. A unit that reads a setting
 keeps its own active copy and loads it from the shadow (``cfg_i``) in the cycle
-its input shows the first slot of an event whose descriptor carries the token.
+the first slot of an event whose descriptor carries the token reaches the
+stage that uses the setting. Loading it at the unit's input is enough only
+when every slot of the previous event has used the setting by then, and a
+deep pipeline therefore carries the token bit with slot 0 to the using stage.
 ``commit_now_i`` loads every active copy at once. Active copies reset to
-``cfg_default()``.
+``cfg_default()``. The shadow is frozen from the ``COMMIT`` write until the
+token's frame decision, so a stage late in the pipeline still reads the
+committed values.
 
 Units and ports
 ---------------
