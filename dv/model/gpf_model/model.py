@@ -1,9 +1,10 @@
 from dataclasses import dataclass, field
 
 from .cadence import run_cadence
-from .candidates import charged_candidates
-from .formats import CLOSE_PHASE, DECISION_PHASE, HEADER_PHASE, LINKS, MU, TRK, UNPACKERS, unpack_vertex
+from .candidates import charged_candidates, neutral_candidates, neutral_seeds, pv_flags, subtract
+from .formats import CLOSE_PHASE, DECISION_PHASE, EM, HAD, HEADER_PHASE, LINKS, MU, UNPACKERS, unpack_vertex
 from .framer import OutputBuffer, build_frame
+from .linking import link_objects
 from .packer import pack
 from .receiver import run_link
 from .region import store
@@ -42,6 +43,14 @@ class Event:
     vertex_z0: int = 0
     candidates: list = field(default_factory=list)   # built, before suppression
     emitted_words: list = field(default_factory=list)
+    pv: list = field(default_factory=list)           # PV flag per track slot
+    links: list = field(default_factory=list)        # TrackLink per track slot
+    em_links: list = field(default_factory=list)     # track slot or None per EM cluster
+    mu_links: list = field(default_factory=list)     # track slot or None per muon
+    electrons: list = field(default_factory=list)    # electron tag per EM cluster
+    track_sums: list = field(default_factory=list)   # per hadronic cluster slot
+    remainders: dict = field(default_factory=dict)   # HAD and EM, per cluster slot
+    neutrals: list = field(default_factory=list)     # one record per neutral built
 
     @property
     def header_cycle(self):
@@ -156,7 +165,23 @@ class Model:
                       flags={link: link_events[link].flags for link in range(len(LINKS))},
                       vtx_missing=vertex is None, objects=stored, vertex_z0=vertex_z0)
 
-        candidates = charged_candidates(stored[LINKS[TRK]], vertex_z0, config)
+        tracks, hadronic, em, muons = (stored[name] for name in LINKS)
+        pv = pv_flags(tracks, vertex_z0, config)
+        linking = link_objects(tracks, hadronic, em, muons, config)
+        subtraction = subtract(tracks, hadronic, em, linking)
+        seeds = neutral_seeds(hadronic, em, linking, subtraction, config)
+        neutrals, records = neutral_candidates(seeds, tracks, pv, config)
+        candidates = charged_candidates(tracks, linking.tracks, pv, config) + neutrals
+
+        event.pv = pv
+        event.links = linking.tracks
+        event.em_links = linking.em_track
+        event.mu_links = linking.mu_track
+        event.electrons = linking.electron
+        event.track_sums = subtraction.track_sums
+        event.remainders = {LINKS[HAD]: subtraction.had_remainders, LINKS[EM]: subtraction.em_remainders}
+        event.neutrals = records
+
         survivors, suppressed = pack(candidates, config)
         emitted_words, truncated = sort_and_truncate(survivors)
         event.candidates = candidates

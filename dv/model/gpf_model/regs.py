@@ -114,6 +114,36 @@ def config_from_shadow(shadow):
 
 
 RESET_CONFIG = config_from_shadow(reset_shadow())
+GROUPS = ("band_edge", "dz_cut", "puppi_median", "puppi_rms", "had_res", "em_res")
+
+
+def shadow_from_config(config):
+    """Encode a configuration dict into shadow register words, the inverse of config_from_shadow."""
+    values = {name: value for name, value in config.items() if name not in GROUPS}
+    for group in GROUPS:
+        for index, value in enumerate(config[group]):
+            values[f"{group}{index}"] = value
+    shadow = {}
+    for register in SHADOW:
+        word = 0
+        for item in register.fields:
+            value = values[item.name]
+            low, high = (-(1 << (item.width - 1)), (1 << (item.width - 1)) - 1) if item.signed else (
+                0, (1 << item.width) - 1)
+            if not low <= value <= high:
+                raise ValueError(f"{item.name}={value} does not fit its {item.width}-bit field")
+            word |= (value & ((1 << item.width) - 1)) << item.low
+        shadow[register.name] = word
+    return shadow
+
+
+def config_writes(config, first_cycle, commit=True):
+    """APB writes, one per cycle, that load every shadow register differing from reset, then COMMIT."""
+    reset = reset_shadow()
+    words = [(BY_NAME[name].offset, word) for name, word in shadow_from_config(config).items() if word != reset[name]]
+    if commit:
+        words.append((BY_NAME["COMMIT"].offset, 1))
+    return [(first_cycle + index, True, offset, word, 0xF) for index, (offset, word) in enumerate(words)]
 
 
 # TIMELINES

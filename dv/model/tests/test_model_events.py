@@ -4,6 +4,7 @@ import pytest
 from gpf_model import Model, Trace
 from gpf_model.formats import Track, unpack_candidate, unpack_frame_header
 from gpf_model.generator import DEFAULT_GEOMETRY, Generator, random_lags, stream
+from reference import SPEC_RESET, reference_event, word_matches
 
 FIRST = 30
 
@@ -12,37 +13,6 @@ def run_stream(events, lags=None, apb=()):
     beats = stream(events, FIRST, lags)
     end = FIRST + 48 * (len(events) + 4) + 260
     return Model().run(Trace(ready_cycle=0, beats=beats, apb=list(apb), end_cycle=end))
-
-
-def expected_candidates(event, geometry, chs=True, threshold=4, band_edge=(344, 573, 688), dz_cut=(8, 12, 16, 24)):
-    """Charged candidates of one generated event, straight from the interface rules."""
-    rows = []
-    for track in event.tracks:
-        local_eta = track.eta - geometry["center_eta"]
-        delta = track.phi - geometry["center_phi"]
-        local_phi = delta - 1440 if delta >= 720 else delta + 1440 if delta < -720 else delta
-        eta_half = geometry["core_eta_half"] + geometry["halo_eta"]
-        phi_half = geometry["core_phi_half"] + geometry["halo_phi"]
-        if not (-eta_half <= local_eta < eta_half and -phi_half <= local_phi < phi_half
-                and -512 <= local_eta <= 511 and -512 <= local_phi <= 511):
-            continue
-        rows.append((track, local_eta, local_phi))
-    candidates = []
-    for slot, (track, local_eta, local_phi) in enumerate(rows):
-        if not (-geometry["core_eta_half"] <= local_eta < geometry["core_eta_half"]
-                and -geometry["core_phi_half"] <= local_phi < geometry["core_phi_half"]):
-            continue
-        magnitude = abs(track.eta)
-        band = next((index for index, edge in enumerate(band_edge) if magnitude < edge), 3)
-        vertex = event.vertex.z0 if event.vertex is not None else 0
-        pv = abs(track.z0 - vertex) < dz_cut[band]
-        pt = min(16383, (track.pt + 1) // 2)
-        candidates.append(dict(pt=pt, pid=3 if track.charge else 2, index=slot, pv=pv, eta=track.eta,
-                               z0=max(-512, min(511, (track.z0 + 1) // 2)), d0=track.d0, quality=track.quality))
-    built = len(candidates)
-    kept = [c for c in candidates if c["pt"] > 0 and c["pt"] >= threshold and (c["pv"] or not chs)]
-    order = np.lexsort(([c["index"] for c in kept], [c["pid"] for c in kept], [-c["pt"] for c in kept]))
-    return built, built - len(kept), [kept[position] for position in order]
 
 
 @pytest.mark.parametrize("seed", ["mixed", "pileup", "jets"])
@@ -55,15 +25,12 @@ def test_conservation_and_reference(seed):
     assert len(processed) == len(events) - 1
     for source, event in zip(events[1:], processed):
         assert event.built == event.emitted + event.truncated + event.suppressed
-        built, suppressed, survivors = expected_candidates(source, DEFAULT_GEOMETRY)
+        _rows, built, suppressed, survivors = reference_event(source)
         assert (event.built, event.suppressed) == (built, suppressed)
         words = event.words[1:1 + event.emitted]
         assert len(words) == len(survivors)
         for word, expected in zip(words, survivors):
-            fields = unpack_candidate(word)
-            assert (fields.pt, fields.pid, fields.eta, fields.z0, fields.d0, fields.quality, fields.pv) == (
-                expected["pt"], expected["pid"], expected["eta"], expected["z0"], expected["d0"],
-                expected["quality"], int(expected["pv"]))
+            assert word_matches(unpack_candidate(word), expected), (hex(word), expected)
         assert unpack_frame_header(event.words[0]).bx == source.bx
     counters = result.counters
     assert counters["CAND_BUILT"] == (counters["CAND_EMITTED"] + counters["CAND_TRUNCATED"]
@@ -96,12 +63,13 @@ def test_geometry_from_commit():
            (5, True, 0x04C, 0, 0x1),
            (6, True, 0x050, 9, 0xF),
            (7, True, 0x00C, 1, 0x1)]
+    config = dict(SPEC_RESET, **geometry, chs_enable=0, thr_hadron=9)
     generator = Generator("wrap", geometry)
     events = [generator.empty(0)] + [generator.pileup(6 * n, pileup_tracks=26, pv_tracks=6) for n in range(1, 30)]
     result = run_stream(events, apb=apb)
     assert result.events[0].config["center_phi"] == 650 and result.events[0].config["chs_enable"] == 0
     for source, event in zip(events[1:], result.events):
-        built, suppressed, survivors = expected_candidates(source, geometry, chs=False, threshold=9)
+        _rows, built, suppressed, survivors = reference_event(source, config)
         assert (event.built, event.suppressed, event.emitted) == (built, suppressed, len(survivors))
-        assert [unpack_candidate(word).pt for word in event.words[1:1 + event.emitted]] == [
-            survivor["pt"] for survivor in survivors]
+        for word, expected in zip(event.words[1:1 + event.emitted], survivors):
+            assert word_matches(unpack_candidate(word), expected), (hex(word), expected)

@@ -88,7 +88,12 @@ def test_overlong_by_count_and_capacity():
     result, event = run_with({0: [header(TEST, 2)] + objects(TEST + 1, [TRACK] * 4),
                               2: [header(TEST, 20)] + objects(TEST + 1, [CLUSTER] * 20)})
     assert raised(event, 0) == {"overlong"} and raised(event, 2) == {"overlong"}
-    assert event.built == 2
+    # All 16 EM clusters sit on both tracks at dR2 0 and claim track 0, and cluster 0 keeps it. Its quality 0
+    # makes it no electron, and it keeps 100 - min(100, 100) = 0. The other 15 keep their full 100, and
+    # 100 * 16 > res_k * em_res[100 >> 6] = 32 * 12, so each gives a photon besides the 2 charged hadrons.
+    # Both lanes are at dR2 0, below rmin_sq, so every photon has weight 0 and is suppressed.
+    assert event.built == 2 + 15 and event.suppressed == 15
+    assert [candidate.pid for candidate in event.candidates] == [3, 3] + [1] * 15
     assert len(event.objects["EM"]) == 16
     counters = result.counters
     assert (counters["TRK_OVERLONG"], counters["TRK_OVERFLOW"], counters["TRK_ACCEPTED"]) == (1, 2, 2)

@@ -6,6 +6,7 @@ from gpf_model.generator import DEFAULT_GEOMETRY, EventObjects, Generator, strea
 from gpf_model.region import place, wrap_phi
 from gpf_model.regs import RESET_CONFIG
 from gpf_model.vertex import band, is_from_pv
+from reference import reference_event
 
 # Reset geometry: core halves 172 and 80, halo 72 and 72, so the region halves are 244 and 152
 DEFAULT_CASES = [
@@ -69,7 +70,10 @@ def test_edge_event_counts():
     assert len(edge_event.tracks) == 22
     result = run_events([generator.empty(bx=0), edge_event])
     event = result.events[0]
-    assert event.built == 6
+    # Six core tracks give six charged candidates. The clusters on the same edges now give neutrals as well,
+    # so the total is checked against the reference.
+    assert sum(candidate.pid >= 2 for candidate in event.candidates) == 6
+    assert event.built == reference_event(edge_event)[1]
     counters = result.counters
     assert (counters["TRK_ACCEPTED"], counters["TRK_OUTSIDE"]) == (18, 4)
     assert (counters["HAD_ACCEPTED"], counters["HAD_OUTSIDE"]) == (18, 4)

@@ -1,5 +1,10 @@
+import numpy as np
+import pytest
+
 from gpf_model import Model, Trace
 from gpf_model.generator import Generator, stream
+from gpf_model.regs import RESET_CONFIG, config_from_shadow, shadow_from_config
+from reference import SPEC_RESET
 
 FIRST = 30
 LOCK = FIRST + 48           # phase 0 of the first processed event
@@ -105,3 +110,40 @@ def test_timing_dependent_reads_are_not_predicted():
     result = run([read(cycle, checks[cycle][0]) for cycle in cycles])
     for cycle, response in zip(cycles, result.apb_reads):
         assert response == checks[cycle][1], cycle
+
+
+def test_reset_config_matches_register_map():
+    assert RESET_CONFIG == SPEC_RESET
+
+
+def test_encode_decode_round_trip():
+    rng = np.random.default_rng(5)
+    for _ in range(50):
+        config = dict(SPEC_RESET, had_dr2_max=int(rng.integers(0, 1 << 16)), em_dr2_max=int(rng.integers(0, 1 << 16)),
+                      mu_dr2_max=int(rng.integers(0, 1 << 16)), ele_quality_min=int(rng.integers(0, 16)),
+                      ele_ep_tolerance=int(rng.integers(0, 256)), res_k=int(rng.integers(0, 256)),
+                      rmin_sq=int(rng.integers(0, 1 << 16)), r0_sq=int(rng.integers(0, 1 << 16)),
+                      puppi_median=tuple(int(value) for value in rng.integers(-(1 << 15), 1 << 15, 4)),
+                      puppi_rms=tuple(int(value) for value in rng.integers(0, 1 << 16, 4)),
+                      had_res=tuple(int(value) for value in rng.integers(0, 1 << 16, 16)),
+                      em_res=tuple(int(value) for value in rng.integers(0, 1 << 16, 16)))
+        assert config_from_shadow(shadow_from_config(config)) == config
+    with pytest.raises(ValueError):
+        shadow_from_config(dict(SPEC_RESET, res_k=256))
+
+
+def test_new_fields_reach_the_event_config():
+    # Words as the register map lays them out, written by hand
+    apb = [write(1, 0x074, 1000), write(2, 0x078, 200), write(3, 0x07C, 50), write(4, 0x080, (20 << 8) | 5),
+           write(5, 0x084, 0x18), write(6, 0x088, (3000 << 16) | 2), write(7, 0x094, 0xFF00),
+           write(8, 0x0AC, 700), write(9, 0x13C, 999), write(10, 0x140, 7), write(11, 0x00C, 1),
+           read(12, 0x094)]
+    result = run(apb, event_count=2)
+    config = result.events[0].config
+    assert (config["had_dr2_max"], config["em_dr2_max"], config["mu_dr2_max"]) == (1000, 200, 50)
+    assert (config["ele_quality_min"], config["ele_ep_tolerance"], config["res_k"]) == (5, 20, 0x18)
+    assert (config["rmin_sq"], config["r0_sq"]) == (2, 3000)
+    assert config["puppi_median"] == (1024, -256, 1024, 1024)
+    assert config["puppi_rms"] == (512, 512, 512, 700)
+    assert config["had_res"][15] == 999 and config["em_res"][0] == 7
+    assert result.apb_reads[-1] == (0xFF00, 0)

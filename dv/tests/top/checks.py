@@ -130,15 +130,21 @@ def _wrap(phi):
 
 
 def word_signature(word):
-    return (word & 0x3FFF, (word >> 37) & 7, _signed((word >> 14) & 0xFFF, 12), _signed((word >> 26) & 0x7FF, 11),
-            _signed((word >> 40) & 0x3FF, 10), (word >> 50) & 0xFF, (word >> 58) & 0xF, (word >> 62) & 1)
+    pid = (word >> 37) & 7
+    common = (word & 0x3FFF, pid, _signed((word >> 14) & 0xFFF, 12), _signed((word >> 26) & 0x7FF, 11))
+    if pid >= 2:
+        return common + (_signed((word >> 40) & 0x3FF, 10), (word >> 50) & 0xFF, (word >> 58) & 0xF, (word >> 62) & 1)
+    return common + ((word >> 40) & 0xFF, (word >> 48) & 0xF)
 
 
 def candidate_signature(candidate, config):
-    return (min(16383, (candidate.pt + 1) >> 1), candidate.pid,
-            max(-2048, min(2047, candidate.local_eta + config["center_eta"])),
-            _wrap(candidate.local_phi + config["center_phi"]),
-            max(-512, min(511, (candidate.z0 + 1) >> 1)), candidate.d0 & 0xFF, candidate.quality, int(candidate.pv))
+    common = (min(16383, (candidate.pt + 1) >> 1), candidate.pid,
+              max(-2048, min(2047, candidate.local_eta + config["center_eta"])),
+              _wrap(candidate.local_phi + config["center_phi"]))
+    if candidate.pid >= 2:
+        return common + (max(-512, min(511, (candidate.z0 + 1) >> 1)), candidate.d0 & 0xFF, candidate.quality,
+                         int(candidate.pv))
+    return common + (min(255, candidate.weight), candidate.quality)
 
 
 def model_index_problems(event):
