@@ -101,3 +101,54 @@ CFG = Layout(
         ("rms", 4 * 16, False),
     ]
 )
+CLUSTER = Layout(
+    [
+        ("quality", 4, False),
+        ("core", 1, False),
+        ("phi", 10, True),
+        ("eta", 10, True),
+        ("pt", 16, False),
+    ]
+)
+MUON = Layout(
+    [
+        ("quality", 4, False),
+        ("charge", 1, False),
+        ("core", 1, False),
+        ("phi", 10, True),
+        ("eta", 10, True),
+        ("pt", 16, False),
+    ]
+)
+HAD_LINK = Layout([("linked", 1, False), ("cluster", 5, False)])
+EM_LINK = Layout([("linked", 1, False), ("track", 5, False), ("ele_ok", 1, False)])
+MU_LINK = Layout([("linked", 1, False), ("track", 5, False)])
+
+
+def cfg_default():
+    """Field values of cfg_default() in gpf_pkg, arrays packed, ready for CFG.pack."""
+    return {
+        "center_eta": 0,
+        "center_phi": 0,
+        "core_eta_half": 172,
+        "core_phi_half": 80,
+        "halo_eta": 72,
+        "halo_phi": 72,
+        "chs_enable": 1,
+        "weight_threshold": 26,
+        "pt_threshold": pack_array([4] * 5, 14),
+        "band_edge": pack_array([344, 573, 688], 11),
+        "dz_cut": pack_array([8, 12, 16, 24], 10),
+        "had_dr2_max": 2101,
+        "em_dr2_max": 525,
+        "mu_dr2_max": 132,
+        "ele_quality_min": 8,
+        "ele_ep_tolerance": 8,
+        "res_k": 0x20,
+        "had_res": pack_array([16 + 8 * i for i in range(16)], 16),
+        "em_res": pack_array([8 + 4 * i for i in range(16)], 16),
+        "rmin_sq": 5,
+        "r0_sq": 4727,
+        "median": pack_array([1024] * 4, 16),
+        "rms": pack_array([512] * 4, 16),
+    }
