@@ -67,9 +67,11 @@ module gpf_packer
   // DESCRIPTOR
   evt_desc_t desc_q;
 
+  // The built count grows over the window and is final on its last slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) desc_q <= '0;
     else if (in_first) desc_q <= desc_i;
+    else if (slot_i.active) desc_q.built <= desc_i.built;
   end
 
   // SUMS
@@ -240,6 +242,7 @@ module gpf_packer
       desc_next = desc_q;
       desc_next.suppressed = suppressed_slot;
     end else begin
+      desc_next.built = desc_q.built;
       desc_next.suppressed = desc_o.suppressed + suppressed_slot;
     end
   end

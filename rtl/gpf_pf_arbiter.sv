@@ -1,22 +1,30 @@
-// Keeps three events of tracks and places their charged candidates in the arbiter window.
+// Keeps three events of tracks and places the charged and neutral candidates in the window.
 `include "gpf_assert.svh"
 
 module gpf_pf_arbiter
   import gpf_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  slot_t                       trk_slot_i,
-    input  logic                        trk_valid_i,
-    input  local_track_t                trk_i,
-    input  evt_desc_t                   desc_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                        cfg_i,         // neutral building, not built yet
-    input  logic                        commit_now_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output slot_t                       slot_o,
-    output lane_t        [NumLanes-1:0] lane_o,
-    output evt_desc_t                   desc_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  slot_t                         trk_slot_i,
+    input  logic                          trk_valid_i,
+    input  local_track_t                  trk_i,
+    input  evt_desc_t                     desc_i,
+    input  slot_t                         had_slot_i,
+    input  had_link_t                     had_link_i,
+    input  logic                          em_done_i,
+    input  em_link_t       [   NumEm-1:0] em_link_i,
+    input  logic                          mu_done_i,
+    input  mu_link_t       [   NumMu-1:0] mu_link_i,
+    input  local_cluster_t [  NumHad-1:0] had_i,
+    input  logic           [  NumHad-1:0] had_valid_i,
+    input  local_cluster_t [   NumEm-1:0] em_i,
+    input  logic           [   NumEm-1:0] em_valid_i,
+    input  cfg_t                          cfg_i,
+    input  logic                          commit_now_i,
+    output slot_t                         slot_o,
+    output lane_t          [NumLanes-1:0] lane_o,
+    output evt_desc_t                     desc_o
 );
 
   localparam int unsigned CopyDepth = NumSets * NumTracks;
@@ -28,6 +36,8 @@ module gpf_pf_arbiter
   // each take one cycle, so the timer is armed with the window offset minus four.
   localparam int unsigned StartDelay = ArbiterOutCycle - TrackStreamCycle - 4;
   localparam int unsigned DelayW = $clog2(StartDelay + 1);
+  localparam int unsigned SumsLead = ArbiterOutCycle - SumsCycle + 1;  // pair 0 read in 125
+  localparam int unsigned NeutralLead = 2;  // lane 1 reads its copy two cycles ahead of lane 0
 
   // TRACK COPY
   logic [SetW-1:0] wr_set;
@@ -92,14 +102,25 @@ module gpf_pf_arbiter
   logic [NumSets-1:0][DelayW-1:0] delay_q;
   logic start;
   logic [SetW-1:0] start_set;
+  logic sums_start;
+  logic neutral_start;
+  logic [SetW-1:0] neutral_set;
 
   always_comb begin
     start = 1'b0;
     start_set = '0;
+    sums_start = 1'b0;
+    neutral_start = 1'b0;
+    neutral_set = '0;
     for (int s = 0; s < NumSets; s++) begin
       if (armed_q[s] && delay_q[s] == '0) begin
         start = 1'b1;
         start_set = SetW'(s);
+      end
+      if (armed_q[s] && delay_q[s] == DelayW'(SumsLead)) sums_start = 1'b1;
+      if (armed_q[s] && delay_q[s] == DelayW'(NeutralLead)) begin
+        neutral_start = 1'b1;
+        neutral_set   = SetW'(s);
       end
     end
   end
@@ -168,20 +189,84 @@ module gpf_pf_arbiter
     end
   end
 
+  // TRACK SUMS
+  logic [NumTracks-1:0] muon_track;
+  logic [NumTracks-1:0] electron_track;
+  logic [NumHad-1:0][PtW-1:0] had_sum;
+  logic [NumEm-1:0][PtW-1:0] em_taken;
+  logic [NumEm-1:0] em_electron;
+
+  gpf_pf_sums u_sums (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .trk_slot_i      (trk_slot_i),
+      .trk_valid_i     (trk_valid_i),
+      .trk_pt_i        (trk_i.pt),
+      .em_i            (em_i),
+      .had_slot_i      (had_slot_i),
+      .had_link_i      (had_link_i),
+      .em_done_i       (em_done_i),
+      .em_link_i       (em_link_i),
+      .mu_done_i       (mu_done_i),
+      .mu_link_i       (mu_link_i),
+      .start_i         (sums_start),
+      .muon_track_o    (muon_track),
+      .electron_track_o(electron_track),
+      .had_sum_o       (had_sum),
+      .em_taken_o      (em_taken),
+      .electron_o      (em_electron)
+  );
+
+  // NEUTRAL CANDIDATES
+  // The resolution settings load when the token's event starts its neutral
+  // pipeline, not at its track slot 0, because the next event passes slot 0
+  // before this window ends. The shadow is frozen from the commit until the
+  // token's frame decision, so both points see the same values.
+  logic  neutral_load;
+  slot_t neutral_slot;
+  lane_t neutral;
+
+  assign neutral_load = commit_now_i | (neutral_start & desc_q[neutral_set].commit);
+
+  gpf_pf_neutral u_neutral (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .trk_slot_i (trk_slot_i),
+      .trk_set_i  (wr_set),
+      .had_i      (had_i),
+      .had_valid_i(had_valid_i),
+      .em_i       (em_i),
+      .em_valid_i (em_valid_i),
+      .cfg_i      (cfg_i),
+      .load_i     (neutral_load),
+      .start_i    (neutral_start),
+      .start_set_i(neutral_set),
+      .had_sum_i  (had_sum),
+      .em_taken_i (em_taken),
+      .electron_i (em_electron),
+      .slot_o     (neutral_slot),
+      .lane_o     (neutral)
+  );
+
   // CHARGED CANDIDATE
   /* verilator lint_off UNUSEDSIGNAL */
   local_track_t track;  // core comes from the slot bits
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [TrkSlotW-1:0] read_track;
   pf_cand_t charged;
 
   assign track = local_track_t'(rd_data[TrackW-1:0]);
+  assign read_track = read_slot_q.slot[TrkSlotW-1:0];
 
   always_comb begin
-    charged         = '0;
-    charged.pt      = track.pt;
-    charged.eta     = track.eta;
-    charged.phi     = track.phi;
-    charged.id      = track.charge ? PidHadronPos : PidHadronNeg;
+    charged     = '0;
+    charged.pt  = track.pt;
+    charged.eta = track.eta;
+    charged.phi = track.phi;
+    if (muon_track[read_track]) charged.id = track.charge ? PidMuonPos : PidMuonNeg;
+    else if (electron_track[read_track])
+      charged.id = track.charge ? PidElectronPos : PidElectronNeg;
+    else charged.id = track.charge ? PidHadronPos : PidHadronNeg;
     charged.index   = IndexW'(read_slot_q.slot);
     charged.z0      = track.z0;
     charged.d0      = track.d0;
@@ -189,6 +274,20 @@ module gpf_pf_arbiter
   end
 
   // OUTPUT REGISTERS
+  // The built count starts from the charged count of the stream and adds the
+  // neutrals as they pass, so it is final on the last window slot.
+  evt_desc_t desc_next;
+
+  always_comb begin
+    desc_next = desc_o;
+    if (read_slot_q.active && read_slot_q.first) begin
+      desc_next = desc_q[read_set_q];
+      desc_next.built = desc_q[read_set_q].built + CountW'(neutral.valid);
+    end else if (read_slot_q.active) begin
+      desc_next.built = desc_o.built + CountW'(neutral.valid);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_o <= '0;
@@ -198,8 +297,8 @@ module gpf_pf_arbiter
       slot_o <= read_slot_q;
       lane_o[0].valid <= read_take_q;
       lane_o[0].cand <= read_take_q ? charged : '0;
-      lane_o[1] <= '0;
-      if (read_slot_q.active && read_slot_q.first) desc_o <= desc_q[read_set_q];
+      lane_o[1] <= neutral;
+      desc_o <= desc_next;
     end
   end
 
@@ -207,9 +306,17 @@ module gpf_pf_arbiter
 `ifndef SYNTHESIS
   logic trk_more;  // another track slot follows
   logic out_more;  // another window slot follows
+  logic token_waiting;  // a token event has passed slot 0 and not loaded its settings
 
   assign trk_more = trk_slot_i.active && !trk_slot_i.last;
   assign out_more = slot_o.active && !slot_o.last;
+
+  always_comb begin
+    token_waiting = 1'b0;
+    for (int s = 0; s < NumSets; s++) begin
+      if (armed_q[s] && desc_q[s].commit && delay_q[s] > DelayW'(NeutralLead)) token_waiting = 1'b1;
+    end
+  end
 `endif
 
   `GPF_ASSERT(TrkSetInRange, trk_slot_i.active |-> desc_i.set < SetW'(NumSets))
@@ -227,9 +334,22 @@ module gpf_pf_arbiter
   `GPF_ASSERT(OutStartsWithFirst, slot_o.active && !slot_o.first |-> $past(out_more))
   `GPF_ASSERT(OutValidInSlot, lane_o[0].valid |-> slot_o.active)
   `GPF_ASSERT(ChargedSlotsOnly, lane_o[0].valid |-> slot_o.slot < SlotW'(NumTracks))
-  `GPF_ASSERT(NeutralLaneEmpty, !lane_o[1].valid)
-  `GPF_ASSERT(BuiltBounded, desc_o.built <= CountW'(NumTracks))
+  `GPF_ASSERT(ChargedIds, lane_o[0].valid |-> lane_o[0].cand.id >= PidHadronNeg)
+  `GPF_ASSERT(NeutralValidInSlot, lane_o[1].valid |-> slot_o.active)
+  `GPF_ASSERT(NeutralIds, lane_o[1].valid |-> lane_o[1].cand.id <= PidPhoton)
+  `GPF_ASSERT(
+      NeutralIndex,
+      lane_o[1].valid |-> lane_o[1].cand.index == IndexW'(HadIndexBase) + IndexW'(slot_o.slot))
+  `GPF_ASSERT(
+      PhotonsAfterHadrons,
+      lane_o[1].valid |-> (lane_o[1].cand.id == PidPhoton) == (slot_o.slot >= SlotW'(NumHad)))
+  `GPF_ASSERT(LanesAligned, neutral_slot == read_slot_q)
+  `GPF_ASSERT(SumsBeforeWindow, sums_start |-> !start && !neutral_start)
+  `GPF_ASSERT(SettingsHeldForToken, token_waiting |-> $stable(cfg_i.res_k) && $stable
+                                    (cfg_i.had_res) && $stable(cfg_i.em_res))
+  `GPF_ASSERT(BuiltBounded, desc_o.built <= CountW'(NumCand))
   `GPF_ASSERT_KNOWN(SlotKnown, slot_o)
   `GPF_ASSERT_KNOWN(ValidKnown, {lane_o[0].valid, lane_o[1].valid})
+  `GPF_ASSERT_KNOWN(BuiltKnown, desc_o.built)
 
 endmodule

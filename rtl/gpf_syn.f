@@ -8,6 +8,13 @@ rtl/gpf_link_rx.sv
 rtl/gpf_regionizer_locate.sv
 rtl/gpf_regionizer.sv
 rtl/gpf_regs.sv
+rtl/gpf_had_linker_pe.sv
+rtl/gpf_had_linker.sv
+rtl/gpf_track_claim.sv
+rtl/gpf_em_linker.sv
+rtl/gpf_mu_linker.sv
+rtl/gpf_pf_sums.sv
+rtl/gpf_pf_neutral.sv
 rtl/gpf_pf_arbiter.sv
 rtl/gpf_puppi_vertex.sv
 rtl/gpf_puppi_weight.sv

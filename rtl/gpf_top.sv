@@ -204,15 +204,12 @@ module gpf_top
   logic                        trk_valid;
   local_track_t                trk;
   evt_desc_t                   region_desc;
-  // The cluster and muon sets will feed the linkers, which are not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   local_cluster_t [NumHad-1:0] had;
   logic           [NumHad-1:0] had_valid;
   local_cluster_t [ NumEm-1:0] em;
   logic           [ NumEm-1:0] em_valid;
   local_muon_t    [ NumMu-1:0] mu;
   logic           [ NumMu-1:0] mu_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic signed    [   Z0W-1:0] vtx_z0;
   logic                        vtx_valid;
 
@@ -265,6 +262,59 @@ module gpf_top
       .pv_o        (pv)
   );
 
+  // LINKERS
+  slot_t                 had_link_slot;
+  had_link_t             had_link;
+  logic                  em_done;
+  em_link_t  [NumEm-1:0] em_link;
+  logic                  mu_done;
+  mu_link_t  [NumMu-1:0] mu_link;
+
+  gpf_had_linker u_had_linker (
+      .clk_i,
+      .rst_ni,
+      .trk_slot_i  (trk_slot),
+      .trk_valid_i (trk_valid),
+      .trk_i       (trk),
+      .desc_i      (region_desc),
+      .cfg_i       (cfg),
+      .had_i       (had),
+      .had_valid_i (had_valid),
+      .commit_now_i(commit_now),
+      .res_slot_o  (had_link_slot),
+      .res_o       (had_link)
+  );
+
+  gpf_em_linker u_em_linker (
+      .clk_i,
+      .rst_ni,
+      .trk_slot_i  (trk_slot),
+      .trk_valid_i (trk_valid),
+      .trk_i       (trk),
+      .desc_i      (region_desc),
+      .cfg_i       (cfg),
+      .em_i        (em),
+      .em_valid_i  (em_valid),
+      .commit_now_i(commit_now),
+      .done_o      (em_done),
+      .link_o      (em_link)
+  );
+
+  gpf_mu_linker u_mu_linker (
+      .clk_i,
+      .rst_ni,
+      .trk_slot_i  (trk_slot),
+      .trk_valid_i (trk_valid),
+      .trk_i       (trk),
+      .desc_i      (region_desc),
+      .mu_i        (mu),
+      .cfg_i       (cfg),
+      .mu_valid_i  (mu_valid),
+      .commit_now_i(commit_now),
+      .done_o      (mu_done),
+      .link_o      (mu_link)
+  );
+
   // PARTICLE-FLOW ARBITER
   slot_t                    arb_slot;
   lane_t     [NumLanes-1:0] arb_lane;
@@ -277,6 +327,16 @@ module gpf_top
       .trk_valid_i (trk_valid),
       .trk_i       (trk),
       .desc_i      (region_desc),
+      .had_slot_i  (had_link_slot),
+      .had_link_i  (had_link),
+      .em_done_i   (em_done),
+      .em_link_i   (em_link),
+      .mu_done_i   (mu_done),
+      .mu_link_i   (mu_link),
+      .had_i       (had),
+      .had_valid_i (had_valid),
+      .em_i        (em),
+      .em_valid_i  (em_valid),
       .cfg_i       (cfg),
       .commit_now_i(commit_now),
       .slot_o      (arb_slot),
