@@ -19,6 +19,8 @@ SEEDS = {
     "mixed": 9901,
     "errors": 10103,
     "lags": 11113,
+    "physics": 12109,
+    "saturated": 13007,
 }
 
 GEOMETRY_KEYS = ("center_eta", "center_phi", "core_eta_half", "core_phi_half", "halo_eta", "halo_phi")
@@ -26,6 +28,16 @@ DEFAULT_GEOMETRY = {key: RESET_CONFIG[key] for key in GEOMETRY_KEYS}
 
 Z0_SIGMA = 400            # 50 mm in 0.125 mm units
 JET_RADIUS = 46           # about 0.2 rad in pi/720 units
+
+# Physics events, distances in pi/720 units
+PION_RADIUS = 16          # charged pions around the jet axis
+DEPOSIT_SPREAD = 3        # a deposit lies within this distance of its track in eta and in phi
+PHOTON_RADIUS = (45, 60)  # photons and neutral hadrons sit outside the pions but inside the PUPPI cone
+NEUTRAL_RADIUS = (50, 65)
+ISOLATION = 90            # leptons stay this far from every jet axis
+JET_SEPARATION = 140
+PION_EM_SHARE = (0.05, 0.35)
+PION_HAD_SPREAD = 0.15
 
 
 @dataclass
@@ -154,6 +166,30 @@ def bx_sequence(first_bx, count):
     for _ in range(count - 1):
         values.append(bx_advance(values[-1]))
     return values
+
+
+# PHYSICS EVENTS
+@dataclass
+class Deposit:
+    eta: int              # region-local
+    phi: int
+    pt: int
+    quality: int
+    mergeable: bool = False
+
+
+@dataclass
+class LocalEvent:
+    """Objects of one physics event in region-local coordinates, filled up to the link capacities."""
+    vertex_z0: int
+    tracks: list = field(default_factory=list)      # (eta, phi, pt, z0, d0, quality, charge)
+    hadronic: list = field(default_factory=list)    # Deposit
+    em: list = field(default_factory=list)          # Deposit
+    muons: list = field(default_factory=list)       # (eta, phi, pt, charge, quality)
+
+    def room(self, kind):
+        capacity = {"tracks": CAPACITY[TRK], "hadronic": CAPACITY[HAD], "em": CAPACITY[EM], "muons": CAPACITY[MU]}
+        return capacity[kind] - len(getattr(self, kind))
 
 
 # EVENT CONTENT
@@ -314,6 +350,213 @@ class Generator:
         weights = np.array([4, 3, 2, 1, 1, 1], dtype=float)
         choices = self.rng.choice(len(makers), size=count, p=weights / weights.sum())
         return [makers[choice](bx) for choice, bx in zip(choices, bx_sequence(first_bx, count))]
+
+    # physics events: local geometry
+    def inside(self, eta, phi):
+        eta_half, phi_half = self.region_half()
+        return -eta_half <= eta < eta_half and -phi_half <= phi < phi_half
+
+    def in_core(self, eta, phi):
+        core_eta, core_phi = self.geometry["core_eta_half"], self.geometry["core_phi_half"]
+        return -core_eta <= eta < core_eta and -core_phi <= phi < core_phi
+
+    def clamp_inside(self, eta, phi):
+        eta_half, phi_half = self.region_half()
+        return int(np.clip(eta, -eta_half, eta_half - 1)), int(np.clip(phi, -phi_half, phi_half - 1))
+
+    def ring_point(self, center, low, high, core=True, tries=40):
+        """A point at a distance in [low, high] from center, in the core when asked and possible."""
+        for _ in range(tries):
+            radius = self.rng.uniform(low, high)
+            angle = self.rng.uniform(0, 2 * np.pi)
+            eta = int(round(center[0] + radius * np.cos(angle)))
+            phi = int(round(center[1] + radius * np.sin(angle)))
+            if self.in_core(eta, phi) if core else self.inside(eta, phi):
+                return eta, phi
+        return self.clamp_inside(eta, phi)
+
+    def core_point(self, margin=0):
+        core_eta, core_phi = self.geometry["core_eta_half"], self.geometry["core_phi_half"]
+        return (int(self.rng.integers(-core_eta + margin, core_eta - margin)),
+                int(self.rng.integers(-core_phi + margin, core_phi - margin)))
+
+    def region_point(self):
+        eta_half, phi_half = self.region_half()
+        return int(self.rng.integers(-eta_half, eta_half)), int(self.rng.integers(-phi_half, phi_half))
+
+    def jet_axes(self, count):
+        core_eta, core_phi = self.geometry["core_eta_half"], self.geometry["core_phi_half"]
+        margin_eta, margin_phi = min(40, core_eta // 3), min(30, core_phi // 3)
+        axes = []
+        for _ in range(count):
+            for _ in range(40):
+                axis = (int(self.rng.integers(-core_eta + margin_eta, core_eta - margin_eta)),
+                        int(self.rng.integers(-core_phi + margin_phi, core_phi - margin_phi)))
+                if all(np.hypot(axis[0] - a[0], axis[1] - a[1]) >= JET_SEPARATION for a in axes):
+                    break
+            axes.append(axis)
+        return axes
+
+    def isolated_point(self, axes):
+        for _ in range(60):
+            point = self.core_point(margin=4)
+            if all(np.hypot(point[0] - a[0], point[1] - a[1]) >= ISOLATION for a in axes):
+                return point
+        return point
+
+    def near(self, point, spread=DEPOSIT_SPREAD):
+        offset = self.rng.integers(-spread, spread + 1, size=2)
+        return self.clamp_inside(point[0] + int(offset[0]), point[1] + int(offset[1]))
+
+    # objects
+    def add_track(self, event, point, pt, z0, charge=None):
+        if event.room("tracks") <= 0:
+            return False
+        charge = int(self.rng.integers(0, 2)) if charge is None else charge
+        event.tracks.append((point[0], point[1], int(np.clip(pt, 1, 0xFFFF)), int(np.clip(z0, -2048, 2047)),
+                             int(self.rng.integers(-128, 128)), int(self.rng.integers(0, 16)), charge))
+        return True
+
+    def add_deposit(self, event, kind, point, pt, quality, mergeable=False):
+        """Own slot when there is room, else merged into the nearest mergeable deposit, else lost."""
+        deposits = getattr(event, kind)
+        pt = int(np.clip(pt, 1, 0xFFFF))
+        if event.room(kind) > 0:
+            deposits.append(Deposit(point[0], point[1], pt, quality, mergeable))
+            return
+        targets = [deposit for deposit in deposits if deposit.mergeable]
+        if targets:
+            nearest = min(targets, key=lambda d: (d.eta - point[0]) ** 2 + (d.phi - point[1]) ** 2)
+            nearest.pt = min(nearest.pt + pt, 0xFFFF)
+
+    def charged_pion(self, event, axis, vertex_z0):
+        point = self.ring_point(axis, 0, PION_RADIUS)
+        pt = int(self.rng.exponential(40)) + 8
+        if not self.add_track(event, point, pt, vertex_z0 + int(self.rng.integers(-4, 5))):
+            return
+        em_share = self.rng.uniform(*PION_EM_SHARE)
+        had_share = float(np.clip(self.rng.normal(1 - em_share, PION_HAD_SPREAD), 0.2, 1.4))
+        self.add_deposit(event, "em", self.near(point), round(pt * em_share), int(self.rng.integers(0, 8)), True)
+        self.add_deposit(event, "hadronic", self.near(point), round(pt * had_share), int(self.rng.integers(0, 16)),
+                         True)
+
+    def electron(self, event, point, vertex_z0):
+        pt = int(self.rng.integers(80, 600))
+        if not self.add_track(event, point, pt, vertex_z0 + int(self.rng.integers(-2, 3))):
+            return
+        em_pt = round(pt * (1 + self.rng.normal(0, 0.05)))
+        self.add_deposit(event, "em", self.near(point, 2), em_pt, int(self.rng.integers(10, 16)))
+
+    def muon_pair(self, event, point, vertex_z0):
+        pt = int(self.rng.integers(40, 800))
+        charge = int(self.rng.integers(0, 2))
+        if event.room("muons") <= 0 or not self.add_track(event, point, pt, vertex_z0 + int(self.rng.integers(-2, 3)),
+                                                          charge):
+            return
+        self.add_muon(event, self.near(point), round(pt * (1 + self.rng.normal(0, 0.05))), charge)
+
+    def add_muon(self, event, point, pt, charge=None):
+        if event.room("muons") > 0:
+            charge = int(self.rng.integers(0, 2)) if charge is None else charge
+            event.muons.append((point[0], point[1], int(np.clip(pt, 1, 0xFFFF)), charge,
+                                int(self.rng.integers(8, 16))))
+
+    def photon(self, event, axis):
+        self.add_deposit(event, "em", self.ring_point(axis, *PHOTON_RADIUS), int(self.rng.exponential(60)) + 16,
+                         int(self.rng.integers(0, 16)))
+
+    def neutral_hadron(self, event, axis):
+        self.add_deposit(event, "hadronic", self.ring_point(axis, *NEUTRAL_RADIUS),
+                         int(self.rng.exponential(150)) + 40, int(self.rng.integers(0, 16)))
+
+    def pileup_vertices(self, count, vertex_z0):
+        return [int(np.clip(self.rng.normal(0, Z0_SIGMA), -2000, 2000)) for _ in range(count)]
+
+    def pileup_track(self, event, vertices):
+        z0 = vertices[int(self.rng.integers(0, len(vertices)))] + int(self.rng.integers(-4, 5))
+        self.add_track(event, self.region_point(), int(self.rng.exponential(12)) + 1, z0)
+
+    def pileup_deposit(self, event, kind):
+        self.add_deposit(event, kind, self.region_point(), int(self.rng.exponential(16)) + 1,
+                         int(self.rng.integers(0, 16)))
+
+    # events
+    def physics(self, bx=0, full=False):
+        """One physics event. full fills every slot of every link: 32 tracks, 24, 16 and 4 clusters and muons."""
+        vertex_z0 = int(np.clip(self.rng.normal(0, Z0_SIGMA), -2000, 2000))
+        event = LocalEvent(vertex_z0)
+        vertices = self.pileup_vertices(int(self.rng.integers(2, 6)), vertex_z0)
+        if full:
+            axes = self.jet_axes(2)
+            electrons, muons = int(self.rng.integers(1, 3)), int(self.rng.integers(1, 3))
+            pileup = int(self.rng.integers(6, 10))
+            photons, neutrals = int(self.rng.integers(3, 5)), int(self.rng.integers(3, 5))
+            pions = CAPACITY[TRK] - electrons - muons - pileup
+        else:
+            axes = self.jet_axes(int(self.rng.integers(0, 4)))
+            electrons, muons = int(self.rng.integers(0, 2)), int(self.rng.integers(0, 2))
+            pileup = int(self.rng.integers(2, 16))
+            photons = int(self.rng.integers(0, 2 * len(axes) + 1))
+            neutrals = int(self.rng.integers(0, 2 * len(axes) + 1))
+            pions = int(self.rng.integers(3, 10)) * len(axes)
+
+        # leptons, photons and neutral hadrons take their own slots first
+        for _ in range(electrons):
+            self.electron(event, self.isolated_point(axes), vertex_z0)
+        for _ in range(muons):
+            self.muon_pair(event, self.isolated_point(axes), vertex_z0)
+        for number in range(photons if axes else 0):
+            self.photon(event, axes[number % len(axes)])
+        for number in range(neutrals if axes else 0):
+            self.neutral_hadron(event, axes[number % len(axes)])
+
+        # jets
+        for number in range(pions if axes else 0):
+            self.charged_pion(event, axes[number % len(axes)], vertex_z0)
+
+        # pile-up
+        for _ in range(pileup):
+            self.pileup_track(event, vertices)
+        extra = (0, 0) if full else (int(self.rng.integers(0, 4)), int(self.rng.integers(0, 3)))
+        for kind, count in zip(("hadronic", "em"), extra):
+            for _ in range(count):
+                self.pileup_deposit(event, kind)
+        if full:
+            while event.room("tracks") > 0:
+                self.pileup_track(event, vertices)
+            for kind in ("hadronic", "em"):
+                while event.room(kind) > 0:
+                    self.pileup_deposit(event, kind)
+            while event.room("muons") > 0:
+                self.add_muon(event, self.region_point(), int(self.rng.exponential(80)) + 8)
+        return self.to_objects(event, bx)
+
+    def physics_full(self, bx=0):
+        return self.physics(bx, full=True)
+
+    def physics_run(self, first_bx, count, full=False):
+        return [self.physics(bx, full) for bx in bx_sequence(first_bx, count)]
+
+    def to_objects(self, event, bx):
+        """Global link objects in a shuffled slot order, so that no class always sits in the same slots."""
+        objects = EventObjects(bx=bx, vertex=Vertex(event.vertex_z0))
+        for eta, phi, pt, z0, d0, quality, charge in event.tracks:
+            objects.tracks.append(Track(pt=pt, z0=z0, d0=d0, quality=quality, charge=charge,
+                                        **self.position(eta, phi)))
+        for kind in ("hadronic", "em"):
+            getattr(objects, kind).extend(
+                Cluster(pt=deposit.pt, quality=deposit.quality, **self.position(deposit.eta, deposit.phi))
+                for deposit in getattr(event, kind))
+        for eta, phi, pt, charge, quality in event.muons:
+            objects.muons.append(Muon(pt=pt, charge=charge, quality=quality, **self.position(eta, phi)))
+        for kind in ("tracks", "hadronic", "em", "muons"):
+            items = getattr(objects, kind)
+            setattr(objects, kind, [items[index] for index in self.rng.permutation(len(items))])
+        return objects
+
+    def position(self, local_eta, local_phi):
+        eta, phi = self.global_position(local_eta, local_phi)
+        return {"eta": eta, "phi": phi}
 
     @staticmethod
     def clip(event):

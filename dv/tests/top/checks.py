@@ -130,21 +130,20 @@ def _wrap(phi):
 
 
 def word_signature(word):
-    pid = (word >> 37) & 7
-    common = (word & 0x3FFF, pid, _signed((word >> 14) & 0xFFF, 12), _signed((word >> 26) & 0x7FF, 11))
-    if pid >= 2:
-        return common + (_signed((word >> 40) & 0x3FF, 10), (word >> 50) & 0xFF, (word >> 58) & 0xF, (word >> 62) & 1)
-    return common + ((word >> 40) & 0xFF, (word >> 48) & 0xF)
+    common = (word & 0x3FFF, (word >> 37) & 7, _signed((word >> 14) & 0xFFF, 12), _signed((word >> 26) & 0x7FF, 11))
+    if common[1] < 2:
+        return common + ((word >> 40) & 0xFF, (word >> 48) & 0xF, word >> 52)
+    return common + (_signed((word >> 40) & 0x3FF, 10), (word >> 50) & 0xFF, (word >> 58) & 0xF, (word >> 62) & 1)
 
 
 def candidate_signature(candidate, config):
     common = (min(16383, (candidate.pt + 1) >> 1), candidate.pid,
               max(-2048, min(2047, candidate.local_eta + config["center_eta"])),
               _wrap(candidate.local_phi + config["center_phi"]))
-    if candidate.pid >= 2:
-        return common + (max(-512, min(511, (candidate.z0 + 1) >> 1)), candidate.d0 & 0xFF, candidate.quality,
-                         int(candidate.pv))
-    return common + (min(255, candidate.weight), candidate.quality)
+    if candidate.pid < 2:
+        return common + (min(255, candidate.weight), candidate.quality, 0)
+    return common + (max(-512, min(511, (candidate.z0 + 1) >> 1)), candidate.d0 & 0xFF, candidate.quality,
+                     int(candidate.pv))
 
 
 def model_index_problems(event):
@@ -260,3 +259,29 @@ def check_counters(readback, result, errors):
             errors(f"model cannot settle counter {name} at the end of the run")
         elif readback[name] != result.counters[name]:
             errors(f"counter {name} reads {readback[name]}, model {result.counters[name]}")
+
+
+# CANDIDATE CLASSES
+
+CLASS_IDS = {"neutral hadron": (0,), "photon": (1,), "hadron": (2, 3), "electron": (4, 5), "muon": (6, 7)}
+
+
+def emitted_ids(words):
+    """Particle ids of the emitted slots of one frame, in slot order."""
+    emitted = min(header_fields(words[0])["emitted"], SLOTS)
+    return [candidate_keys(word)[1] for word in words[1:1 + emitted]]
+
+
+def class_of(pid):
+    return next(name for name, ids in CLASS_IDS.items() if pid in ids)
+
+
+def observed_frames(segment):
+    """Complete frames carried by the lane in one segment, as word lists."""
+    problems = []
+    frames, _ = split_frames(segment.out, problems.append, final=False)
+    return [[data for _, data in frame] for frame in frames]
+
+
+def frames_by_bx(segment):
+    return {words[0] & 0xFFF: words for words in observed_frames(segment)}
