@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/gpf_pkg.sv
+rtl/gpf_puppi_tables_pkg.sv
 rtl/gpf_ram_1r1w.sv
 rtl/gpf_counter.sv
 rtl/gpf_cadence.sv
@@ -16,6 +17,8 @@ rtl/gpf_pf_sums.sv
 rtl/gpf_pf_neutral.sv
 rtl/gpf_pf_arbiter.sv
 rtl/gpf_puppi_vertex.sv
+rtl/gpf_puppi_cone.sv
+rtl/gpf_puppi_recip.sv
 rtl/gpf_puppi_weight.sv
 rtl/gpf_packer.sv
 rtl/gpf_sorter.sv

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +define+GPF_MACRO_RAM
 rtl/gpf_pkg.sv
+rtl/gpf_puppi_tables_pkg.sv
 rtl/gpf_ram_1r1w.sv
 rtl/gpf_counter.sv
 rtl/gpf_cadence.sv
@@ -17,6 +18,8 @@ rtl/gpf_pf_sums.sv
 rtl/gpf_pf_neutral.sv
 rtl/gpf_pf_arbiter.sv
 rtl/gpf_puppi_vertex.sv
+rtl/gpf_puppi_cone.sv
+rtl/gpf_puppi_recip.sv
 rtl/gpf_puppi_weight.sv
 rtl/gpf_packer.sv
 rtl/gpf_sorter.sv

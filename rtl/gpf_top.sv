@@ -344,6 +344,29 @@ module gpf_top
       .desc_o      (arb_desc)
   );
 
+  // PUPPI CONES
+  logic [NumSlices-1:0][ConePartW-1:0] cone_part;
+
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_cone
+    gpf_puppi_cone #(
+        .Slice(slice)
+    ) u_puppi_cone (
+        .clk_i,
+        .rst_ni,
+        .trk_slot_i    (trk_slot),
+        .trk_valid_i   (trk_valid),
+        .trk_i         (trk),
+        .desc_i        (region_desc),
+        .pv_i          (pv),
+        .slot_i        (arb_slot),
+        .neutral_i     (arb_lane[1]),
+        .neutral_desc_i(arb_desc),
+        .cfg_i         (cfg),
+        .commit_now_i  (commit_now),
+        .part_o        (cone_part[slice])
+    );
+  end
+
   // PUPPI WEIGHT
   slot_t                    weight_slot;
   lane_t     [NumLanes-1:0] weight_lane;
@@ -356,6 +379,7 @@ module gpf_top
       .lane_i      (arb_lane),
       .desc_i      (arb_desc),
       .pv_i        (pv),
+      .part_i      (cone_part),
       .cfg_i       (cfg),
       .commit_now_i(commit_now),
       .slot_o      (weight_slot),

@@ -76,6 +76,7 @@ module tb_charged_path
       .lane_i      (arb_lane_o),
       .desc_i      (arb_desc_o),
       .pv_i        (pv_o),
+      .part_i      ('0),
       .cfg_i       (cfg_i),
       .commit_now_i(commit_now_i),
       .slot_o      (weight_slot_o),

@@ -683,13 +683,13 @@ def test_vertex_arbiter():
         test_module="test_vertex_arbiter",
         filelist=None,
         sources=[
-            "rtl/gpf_pkg.sv",
+            "rtl/gpf_pkg.sv", "rtl/gpf_puppi_tables_pkg.sv",
             "rtl/gpf_ram_1r1w.sv",
             "rtl/gpf_pf_sums.sv",
             "rtl/gpf_pf_neutral.sv",
             "rtl/gpf_pf_arbiter.sv",
             "rtl/gpf_puppi_vertex.sv",
-            "rtl/gpf_puppi_weight.sv",
+            "rtl/gpf_puppi_recip.sv", "rtl/gpf_puppi_weight.sv",
             Path(__file__).with_name("tb_charged_path.sv"),
         ],
     )
