@@ -433,15 +433,6 @@ def test_neutral_case_on_model(case):
     DIRECTED[case]()[2](model_only(case))
 
 
-# Known RTL fault: the built count in the frame header leaves out neutral candidates
-BUILT_COUNT = ("the frame header built count leaves out neutral candidates, so the header and CRC differ from "
-               "the model and gpf_packer's SuppressedWithinBuilt assertion can stop the simulation")
-KNOWN_FAULTS = {case: BUILT_COUNT for case in ("full_physics_1000", "electron_limits", "em_tie", "muon_and_electron",
-                                                "resolution_cut", "truncation_ties", "empty_after_full",
-                                                "linking_config_mid_run")}
-
-
-@pytest.mark.parametrize("case", [pytest.param(case, marks=pytest.mark.xfail(reason=KNOWN_FAULTS[case]))
-                                  if case in KNOWN_FAULTS else case for case in CASES])
+@pytest.mark.parametrize("case", CASES)
 def test_top_neutral(case):
     run_module(__name__, case)
