@@ -51,6 +51,13 @@ UNIT_TESTS = {
     "rtl/gpf_sorter.sv": "dv/tests/unit/test_sorter.py",
     "rtl/gpf_framer.sv": "dv/tests/unit/test_framer.py",
     "rtl/gpf_cand_store.sv": "dv/tests/unit/test_cand_store.py",
+    "rtl/gpf_had_linker_pe.sv": "dv/tests/unit/test_had_linker.py",
+    "rtl/gpf_had_linker.sv": "dv/tests/unit/test_had_linker.py",
+    "rtl/gpf_track_claim.sv": "dv/tests/top/test_top_neutral.py::test_top_neutral[em_tie]",
+    "rtl/gpf_em_linker.sv": "dv/tests/top/test_top_neutral.py::test_top_neutral[electron_limits]",
+    "rtl/gpf_mu_linker.sv": "dv/tests/top/test_top_neutral.py::test_top_neutral[muon_and_electron]",
+    "rtl/gpf_pf_sums.sv": "dv/tests/unit/test_vertex_arbiter.py",
+    "rtl/gpf_pf_neutral.sv": "dv/tests/unit/test_vertex_arbiter.py",
 }
 
 CONTROL_WORDS = re.compile(
@@ -139,13 +146,15 @@ def draw(args):
     taken = {(row["file"], int(row["line"])) for row in rows}
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     for spec in args.units:
-        unit, count = spec.split(":")
+        unit, count, *kind = spec.split(":")
         count = int(count)
         path = ROOT / unit
         candidates = [c for c in mutable_lines(path) if (unit, c[0]) not in taken]
         control = shuf([c for c in candidates if c[2] == "control"], f"{args.seed}:{unit}:control")
         data = shuf([c for c in candidates if c[2] == "data"], f"{args.seed}:{unit}:data")
-        want_control = (count + 1) // 2
+        want_control = {"control": count, "data": 0}.get(kind[0], None) if kind else (count + 1) // 2
+        if want_control is None:
+            raise SystemExit(f"{spec}: the kind is control or data")
         picked = control[:want_control] + data[: count - want_control]
         if len(picked) < count:
             picked += control[want_control : want_control + count - len(picked)]
@@ -266,7 +275,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--seed", required=True)
-    draw_parser.add_argument("units", nargs="+", help="file:count, e.g. rtl/gpf_sorter.sv:2")
+    draw_parser.add_argument("units", nargs="+", help="file:count[:kind], e.g. rtl/gpf_sorter.sv:2 or rtl/gpf_packer.sv:1:data")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)))
     run_parser.add_argument("--keep", action="store_true")
