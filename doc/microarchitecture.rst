@@ -9,12 +9,13 @@ decoupled by a two-frame buffer.
 
 .. code-block:: text
 
-    tracks ---> link_rx --+                        +--> puppi_vertex --+                                  keys
-    hadronic -> link_rx --+                        |    (3 PV sets)    |                            +--> sorter ----------+
-    em -------> link_rx --+--> regionizer --track--+--> pf_arbiter ----+--> puppi_weight -> packer -+    (2 banks)        +--> framer --> lane
-    muon+vtx -> link_rx --+    (2 banks)    stream      (3 track          (2 lanes)                 +--> cand_store ------+    (2-frame
-                   ^                                     copies)                                          words (3 copies)     buffer)
-               cadence                     regs (APB4, shadow copies, commit token, counters) --> every unit
+    tracks ---> link_rx --+                        +--> puppi_vertex ---------> puppi_cone x4 --+                               keys
+    hadronic -> link_rx --+                        |    (3 PV sets)             (3 lane sets)     |                         +--> sorter ----------+
+    em -------> link_rx --+--> regionizer --track--+--> had_linker --+                            v                         |    (2 banks)        +--> framer --> lane
+    muon+vtx -> link_rx --+    (2 banks)    stream +--> em_linker ---+--> pf_arbiter ----------> puppi_weight -> packer ----+                     |    (2-frame
+                   ^                        +      +--> mu_linker ---+    (sums, 2 lanes)                                   +--> cand_store ------+    buffer)
+               cadence              cluster and muon sets ----------------^                                                      words (3 copies)
+                                   regs (APB4, shadow copies, commit token, counters) --> every unit
 
 This document fixes the contracts between units: the schedule, the streams and
 the ports. What is seen at the block's ports is in the interface specification.
@@ -89,9 +90,11 @@ in event cycle n.
 Every copy of event state follows one rule. Event k+N may rewrite an entry only
 after event k's last read of that same entry, so a copy is needed for every 48
 cycles, rounded up, from an entry's first write to its last read. The arbiter
-track copy (written from 66, read until 183), the PUPPI lane sets (written
-from 66, read until about 183) and the candidate word store (written from 180,
-read until 295) need three copies each.
+track copy (written from 66, read until 183), its cluster copies (written from
+66, read until 183), the PUPPI lane sets (written from 66, read until 183) and
+the candidate word store (written from 180, read until 295) need three copies
+each. The linker PEs reload with every event's slot 0, and the arbiter's track
+sum copy is read before the next event writes it, so they need one.
 
 Streams
 -------
@@ -291,11 +294,29 @@ hadronic slot s for s below 24 and the photon of EM slot s - 24 above, each
 with input index 32 + s and its unweighted remainder as pt. The track copy
 holds three events in a ``gpf_ram_1r1w``.
 
-The arbiter forms the 24 track sums in event cycles 128 to 143 from its copy of
-the track pts and link results, two tracks a cycle, so every neutral of the
-window sees its full sum. The window then reads the track copy for lane 0 and
-the cluster copy for lane 1. ``res_k`` and the resolution tables switch with
-the token when slot 0 of the track stream passes.
+The sums sit in ``gpf_pf_sums``. Each track pt waits 28 cycles in a delay line
+and is stored with its hadronic link as the link arrives (event cycle 94 + s).
+Pairs of tracks are read from event cycle 125, looked up against the EM and
+muon links in the next cycle and accumulated in the one after, so the 24 sums
+change in event cycles 128 to 143 and are final in 143. The lookup forms the
+muon and electron tags (the electron tag with the muon veto) and the EM
+subtraction. The EM links and taken pts are copied on the last pair, because
+the next event's links replace them while this event's photons are still in
+the window.
+
+The neutral slots sit in ``gpf_pf_neutral``. The cluster payloads are copied
+from the read side into two ``gpf_ram_1r1w`` (hadronic and EM), three event
+sets each, written in event cycles 66 to 89. For neutral slot s the RAM is read
+in event cycle 140 + s, the resolution entry is selected in 141 + s and
+multiplied by ``res_k`` in 142 + s, and the remainder and the cut are formed in
+143 + s, so the slot leaves in 144 + s. ``res_k`` and both tables load when the
+token's neutral pipeline starts (event cycle 139). The previous event's window
+has ended by then, and the shadow cannot change between the token's phase 0
+and that cycle because it is frozen.
+
+The built count of the window is the charged count plus each neutral as it
+passes, so it is final on the last window slot. The weight unit and the packer
+carry the count of the last slot to their own last slot.
 
 gpf_had_linker
 ~~~~~~~~~~~~~~
@@ -327,6 +348,15 @@ with the event, so two events in the array never share a limit.
      - Link of track slot s in event cycle 94 + s, 32 slots, unlinked for an
        empty track slot
 
+Each PE has three register stages (the track, its ``dR2``, the running best),
+and the best follows its track by one cycle. The best starts at the event's
+limit, so one strict compare covers the limit, the smallest distance and the
+lower slot on ties, because clusters are visited in slot order. Only a
+``dR2`` below 2^16 can meet a limit, so each difference is squared from 8 bits
+and a larger difference marks the pair as too far. Pad registers after the
+last PE make the latency exactly 28 cycles. An unlinked slot shows an all-zero
+``had_link_t``.
+
 gpf_em_linker and gpf_mu_linker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -355,6 +385,17 @@ which sees both results.
      - 1, ``em_link_t [NumEm-1:0]`` (``mu_link_t [NumMu-1:0]``)
      - ``done_o`` pulses in event cycle 126, when ``link_o`` shows the event's
        links, held until the next event's pulse
+
+Both wrappers instantiate ``gpf_track_claim``. Every track is sent to all PEs
+through one register stage, then passes a difference stage and a square and
+sum stage before the best-track update. A later track replaces the best only
+when strictly nearer, so ties go to the lower slot. The pairwise claim compares
+are registered one cycle after the last update and the keep bits the cycle
+after, and the result waits for the output register in event cycle 125. The EM
+wrapper forms an E/p window ``pt_track`` plus or minus
+``floor(pt_track * ele_ep_tolerance / 16)`` once per track, so each PE only
+tests that its cluster pt lies inside it, which is the specification's test.
+An unlinked object shows track 0.
 
 gpf_puppi_vertex
 ~~~~~~~~~~~~~~~~
@@ -395,6 +436,15 @@ arbiter's lane 1 with its 8 lanes in one cycle.
      - ``[ConePartW-1:0]``
      - Partial sum of neutral slot s in event cycle 156 + s
 
+Each track's pt squared is formed once, as the track is written into its lane
+set, and kept as the 12-bit mantissa and exponent. The compare runs in 12
+stages: differences, squares, the distance and the cone limits with the leading
+one, the mantissa and term shift, the reciprocal lookup, the product, the term
+and a three-level adder tree. Each 512-entry table is split into two banks of
+256 entries, because the flow treats a larger constant array as a memory over
+its size limit. The tables are generated into ``gpf_puppi_tables_pkg`` by
+``rtl/gen_gpf_puppi_tables.py``.
+
 gpf_puppi_weight
 ~~~~~~~~~~~~~~~~
 
@@ -403,9 +453,14 @@ sums ``part_i``, ``cfg_i``, ``commit_now_i``. Outputs the same stream 32 cycles
 later (slot s in event cycle 176 + s). Charged candidates take ``pv`` from
 ``pv_i[desc.set][index]`` and weight 256 when from the PV, else 0. Neutral
 candidates take the final sum, alpha, the band's median and reciprocal RMS,
-the probability table and the weighted pt. The reciprocal of each band's RMS
-comes from a shift-subtract sequence started when a new configuration is
-taken, well before the token's neutrals reach the unit.
+the probability table and the weighted pt. ``center_eta`` and the band edges
+switch as the token's first slot enters. The median and the reciprocal RMS are
+held as a next copy and switch when that slot reaches the stage that uses them,
+so the previous event finishes on the old values. ``gpf_puppi_recip`` forms
+the four reciprocals by restoring division, one quotient bit a cycle for 17
+cycles, starting when the unit takes a configuration (event cycle 144 or
+``commit_now_i``). It finishes by event cycle 162, before the first use in
+168. After reset the reciprocals hold the values of ``cfg_default()``.
 
 gpf_packer
 ~~~~~~~~~~
