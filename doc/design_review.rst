@@ -4,9 +4,10 @@ Design review
 The plan was reviewed before any RTL by reviewers who had no part in it and saw
 only the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan later added the
-cases S1 to S5. Each row below names the fault, how we fixed it and the test
-or run that would fail if it came back. Rows whose unit is not built yet say
-so, and their rule is already in the interface specification.
+cases S1 to S5. The plan for the linkers, the neutral pass and the PUPPI chain
+was reviewed the same way before their RTL, which added N1 to N10. Each row
+below names the fault, how we fixed it and the test or run that would fail if
+it came back.
 
 .. list-table::
    :header-rows: 1
@@ -25,16 +26,17 @@ so, and their rule is already in the interface specification.
        copy per 48 cycles from first write to last read). The PV flags and the
        arbiter track copy follow it now.
      - ``test_vertex_arbiter`` (three events back to back with distinct
-       tracks), ``test_top_stream`` (1,000 full events). Cone sums not built
-       yet.
+       tracks), ``test_top_neutral`` ``full_physics_1000`` (1,000 full physics
+       events, every neutral weighted bit-exact), ``test_puppi`` (three lane
+       sets in rotation).
    * - R2
      - A neutral hadron is issued before the last linked track reaches the
        subtraction, so its pt uses a partial sum.
      - high
      - The arbiter waits for final link results, forms the sums, then opens
        its window at event cycle 144.
-     - Not built yet. The window already opens at its final cycle
-       (``test_vertex_arbiter``).
+     - ``test_vertex_arbiter`` (neutral pass with random links, late tracks
+       included), ``test_top_neutral`` ``full_physics_1000``
    * - R3
      - Variable header lag makes the latency vary, a leading link is lost, a
        header held through reset locks a wrong phase.
@@ -53,7 +55,7 @@ so, and their rule is already in the interface specification.
      - PUPPI with 32 lanes as one unit is too large to place and route.
      - medium
      - Split into a vertex unit, four cone slices and a weight unit.
-     - Cone slices not built yet. ``make synth`` reports cells per unit.
+     - ``make synth`` reports cells per slice (see the README).
    * - R6
      - Arbiter track copies and a 65-bit regionizer track bank exceed the
        4,096-bit limit on inferred memories.
@@ -81,7 +83,9 @@ so, and their rule is already in the interface specification.
      - A non-electron track subtracts at most the EM cluster pt there, and
        the rest enters its hadronic cluster's sum. Electrons stay out of
        hadronic sums.
-     - Not built yet. Rule in the specification, case in the test plan.
+     - ``test_top_neutral`` ``charged_pion`` (20 GeV track, 2 GeV EM and 18
+       GeV hadronic cluster: one charged hadron and no neutral, on the model
+       and on the frame), ``test_model_linking``
    * - S2
      - Reset ends at phase 3 with the track header held and the other links
        lagging by 3. The timer locks 3 cycles late and the track link is lost
@@ -111,3 +115,77 @@ so, and their rule is already in the interface specification.
      - The confirming header must carry the candidate's crossing number plus
        6. Otherwise it becomes the new candidate.
      - ``test_top_lock``, ``test_cadence``
+   * - N1
+     - ``res_k`` and the resolution tables load when the token's track slot 0
+       passes (event cycle 66), but the cut is made in the window (144 to
+       183), so the two events before the token are cut with its values.
+     - high
+     - The arbiter loads them when the token's neutral pipeline starts (event
+       cycle 139), after the previous window has ended. An assertion checks
+       that the shadow holds while a token waits.
+     - ``test_vertex_arbiter`` (three token switches), ``test_top_neutral``
+       ``linking_config_mid_run``
+   * - N2
+     - The weight unit loads median and RMS as the token's slot 0 enters, while
+       the previous event's last neutrals are still in its pipeline, and a
+       reciprocal started there corrupts them.
+     - high
+     - Median and reciprocal are kept as a next copy and switch when the
+       token's slot reaches the stage that uses them. The token rule now
+       names the using stage.
+     - ``test_top_puppi`` (median and RMS rewritten under traffic),
+       ``test_puppi``
+   * - N3
+     - Sums formed two tracks a cycle in event cycles 128 to 143 are final in
+       144, one cycle after neutral slot 0 needs its remainder.
+     - medium
+     - Pairs are read from event cycle 125, so the sums are final in 143, and
+       the neutral pipeline forms slot s from 140 + s.
+     - ``test_vertex_arbiter``, ``test_top_neutral`` ``full_physics_1000``
+   * - N4
+     - EM and muon links are held 48 cycles from 126 but read until 183, and
+       the cluster read side is valid only in 65 to 97.
+     - medium
+     - EM links copied on the last pair. Cluster copies in two RAMs with three
+       event sets, by the copy rule.
+     - ``test_top_neutral`` ``full_physics_1000`` (photons in every EM slot,
+       tags on the last tracks)
+   * - N5
+     - After reset without a commit the reciprocal RMS is 0, and every neutral
+       weight is 0.
+     - medium
+     - The reciprocals reset to the values of the reset RMS.
+     - Every top-level test with neutrals runs at reset PUPPI registers
+       (``test_top_neutral``)
+   * - N6
+     - ``inv`` reaches 2^16 for an RMS that is a power of two (the reset value
+       512), ``alpha - median`` needs 17 signed bits and ``PROB`` reaches 256.
+     - medium
+     - The widths are stated in the specification and used in the RTL.
+     - ``test_puppi`` (RMS powers of two, extreme medians), reset registers in
+       every top-level test
+   * - N7
+     - A setting loaded at a unit's input is safe only if the previous event's
+       last use comes within 8 cycles (cone limits, EM tag settings).
+     - low
+     - The cone loads its limits with the token's first neutral, and the EM
+       linker forms its tag before the next event's slot 0.
+     - ``test_top_neutral`` ``linking_config_mid_run``, ``test_top_puppi``
+   * - N8
+     - Whose charge gives mu+ or mu- is not stated.
+     - low
+     - The track's charge, in the specification.
+     - ``test_model_linking``
+   * - N9
+     - The text called the probability index a rounded ratio, which it is
+       not exactly.
+     - low
+     - The formula decides, and the text says it can be one less.
+     - ``test_model_puppi``
+   * - N10
+     - The accuracy target depends on the registers: with the RMS far below
+       its reset value more neutrals miss 2/256.
+     - low
+     - Measured on generated events at the reset PUPPI registers. The
+       sensitivity is in the known issues.
+     - ``test_top_puppi`` (accuracy run)

@@ -20,7 +20,17 @@ REG = {
     "BAND_EDGE2": 0x068,
     "DZ_CUT01": 0x06C,
     "DZ_CUT23": 0x070,
+    "HAD_DR2": 0x074,
+    "EM_DR2": 0x078,
+    "MU_DR2": 0x07C,
+    "ELE_TAG": 0x080,
+    "RES_K": 0x084,
+    "PUPPI_R2": 0x088,
 }
+REG.update({f"PUPPI_MEDIAN{band}": 0x090 + 4 * band for band in range(4)})
+REG.update({f"PUPPI_RMS{band}": 0x0A0 + 4 * band for band in range(4)})
+REG.update({f"HAD_RES{entry}": 0x100 + 4 * entry for entry in range(16)})
+REG.update({f"EM_RES{entry}": 0x140 + 4 * entry for entry in range(16)})
 
 STATUS_LOCKED = 1 << 0
 STATUS_COMMIT_BUSY = 1 << 1

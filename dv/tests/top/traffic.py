@@ -13,16 +13,8 @@ FIRST_BX = 3540  # wraps past the end of the orbit within the first events
 LEAD_IN = 16  # first header this many cycles after tready rises, clear of the quiet window
 COMMIT_SETTLE = 400
 
-# Linking, resolution and PUPPI registers, by the model's names
-LINKING_REG = {"HAD_DR2": 0x074, "EM_DR2": 0x078, "MU_DR2": 0x07C, "ELE_TAG": 0x080, "RES_K": 0x084, "PUPPI_R2": 0x088}
-LINKING_REG.update({f"PUPPI_MEDIAN{band}": 0x090 + 4 * band for band in range(4)})
-LINKING_REG.update({f"PUPPI_RMS{band}": 0x0A0 + 4 * band for band in range(4)})
-LINKING_REG.update({f"HAD_RES{entry}": 0x100 + 4 * entry for entry in range(16)})
-LINKING_REG.update({f"EM_RES{entry}": 0x140 + 4 * entry for entry in range(16)})
-
-
 def address(name):
-    return REG[name] if name in REG else LINKING_REG[name]
+    return REG[name]
 
 
 def rng_for(name):

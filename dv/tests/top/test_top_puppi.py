@@ -1,0 +1,314 @@
+import logging
+import zlib
+from collections import Counter
+
+import cocotb
+import numpy as np
+import pytest
+from gpf_model import Model, Trace, generator
+
+from . import puppi_reference as reference
+from .checks import split_frames
+from .env import LATENCY_LIMIT
+from .registers import REG
+from .traffic import FIRST_BX, first_phase0, rng_for, run_module, start
+
+ACCURACY_NEUTRALS = 10_000
+ACCURACY_EVENTS = 11_000
+ACCURACY_TARGET = 0.99
+TOLERANCE = 2  # 1/256 units
+SURVIVOR_LIMIT = 46
+WEIGHT_ONE = 256
+
+ADDRESS = REG
+
+NEUTRAL_IDS = (0, 1)
+HAD_BASE, EM_BASE = 32, 56
+COMMIT_LEAD = 64  # cycles from the start-up commit to the first header
+COMMIT_EVENTS = 80
+COMMIT_SPACING = 15  # events between commits, more than COMMIT_BUSY lasts
+
+# Thresholds at their lowest, CHS on to keep the charged survivors few
+LOWEST_THRESHOLDS = {
+    "SUPPRESS": 0x0000_0001,
+    "THR_HADRON": 0,
+    "THR_ELECTRON": 0,
+    "THR_MUON": 0,
+    "THR_NEUTRAL": 0,
+    "THR_PHOTON": 0,
+}
+
+
+def suppress(chs_enable, weight_threshold):
+    return (chs_enable & 1) | (weight_threshold & 0x1FF) << 16
+
+
+def puppi_r2(rmin_sq, r0_sq):
+    return (rmin_sq & 0xFFFF) | (r0_sq & 0xFFFF) << 16
+
+
+# CONFIGURATION
+
+async def commit_settings(env, settings):
+    for name, value in settings.items():
+        await env.write(ADDRESS[name], value)
+    await env.write(ADDRESS["COMMIT"], 1)
+
+
+async def start_configured(dut, name, events, settings):
+    """Start the block, commit settings while nothing is in flight and return the first phase 0."""
+    env = await start(dut, name, events + 4)
+    await commit_settings(env, settings)
+    await env.read(ADDRESS["STATUS"])
+    return env, max(first_phase0(env), env.cycle + COMMIT_LEAD)
+
+
+# EVENTS
+
+def physics_events(source, count, rng):
+    """Pile-up spread in z0, collimated jets and isolated leptons, in random order."""
+    makers = (source.pileup, source.jets, source.leptons)
+    choices = rng.choice(len(makers), size=count, p=[0.5, 0.4, 0.1])
+    return [makers[choice](bx) for choice, bx in zip(choices, generator.bx_sequence(FIRST_BX, count))]
+
+
+# FRAME TO MODEL MAPPING
+
+def written_pairs(env):
+    """(observed words, model event) of every written frame of the final segment."""
+    problems = []
+    frames, _ = split_frames(env.segment.out, problems.append, final=True)
+    written = [event for event in env.results[-1].events if event.words is not None]
+    pairs = [([data for _, data in frame], event) for frame, event in zip(frames, written)]
+    return pairs, problems
+
+
+def neutral_cluster(event, index):
+    """The stored cluster behind a neutral input index, and the neutral's id."""
+    if index >= EM_BASE:
+        return event.objects["EM"][index - EM_BASE], 1
+    return event.objects["HAD"][index - HAD_BASE], 0
+
+
+def neutral_signature(event, index):
+    """Output (id, eta, phi, quality) of a neutral, from the link word of its cluster."""
+    stored, pid = neutral_cluster(event, index)
+    cluster = stored.obj
+    phi = cluster.phi - 1440 if cluster.phi >= 720 else cluster.phi + 1440 if cluster.phi < -720 else cluster.phi
+    return pid, cluster.eta, phi, cluster.quality
+
+
+def word_signature(word):
+    eta = (word >> 14) & 0xFFF
+    phi = (word >> 26) & 0x7FF
+    eta = eta - 0x1000 if eta & 0x800 else eta
+    phi = phi - 0x800 if phi & 0x400 else phi
+    return (word >> 37) & 7, eta, phi, (word >> 48) & 0xF
+
+
+def emitted_neutral_weights(words, event):
+    """Hardware weight per input index for the neutral words of one frame, and the words matching none."""
+    emitted = (words[0] >> 24) & 0x7F
+    by_signature = {}
+    for neutral in event.neutrals:
+        index = neutral["index"]
+        by_signature.setdefault(neutral_signature(event, index), []).append(neutral)
+    weights, unmatched = {}, []
+    for word in words[1:1 + min(emitted, SURVIVOR_LIMIT)]:
+        signature = word_signature(word)
+        if signature[0] not in NEUTRAL_IDS:
+            continue
+        choices = [neutral for neutral in by_signature.get(signature, []) if neutral["index"] not in weights]
+        if not choices:
+            unmatched.append(word)
+            continue
+
+        # Two clusters of one kind at one position are told apart by the model weight
+        hardware = (word >> 40) & 0xFF
+        exact = [neutral for neutral in choices if min(255, neutral["weight"]) == hardware]
+        weights[(exact or choices)[0]["index"]] = hardware
+    return weights, unmatched
+
+
+# ACCURACY
+
+def evaluate(pairs, log):
+    """Compare every neutral of the written frames with the float64 reference."""
+    compared, from_frame, from_model, misses, unmatched = 0, 0, 0, [], []
+    for number, (words, event) in enumerate(pairs):
+        hardware, stray = emitted_neutral_weights(words, event)
+        unmatched += [(number, word) for word in stray]
+        lanes = reference.event_lanes(event.objects["TRK"], event.vertex_z0, event.config)
+        for neutral in event.neutrals:
+            index = neutral["index"]
+            stored, _ = neutral_cluster(event, index)
+            global_eta = stored.placement.local_eta + event.config["center_eta"]
+            expected = reference.neutral_reference(stored.placement.local_eta, stored.placement.local_phi,
+                                                   global_eta, lanes, event.config)
+            if index in hardware:
+                weight, source = hardware[index], "frame"
+                from_frame += 1
+            else:
+                weight, source = neutral["weight"], "model"
+                from_model += 1
+            compared += 1
+            if not reference.within(weight, expected.weight, TOLERANCE):
+                misses.append((number, event.phase0, index, source, weight, expected.weight * 256, expected.alpha))
+
+    log.info("MEASURE puppi_accuracy neutrals=%d from_frame=%d from_model=%d within=%d misses=%d fraction=%.5f",
+             compared, from_frame, from_model, compared - len(misses), len(misses),
+             (compared - len(misses)) / compared if compared else 0.0)
+    for number, phase0, index, source, weight, expected, alpha in misses:
+        alpha_text = "none" if alpha is None else f"{alpha:.4f}"
+        log.info("MISS event=%d phase0=%d index=%d source=%s weight=%d float64=%.3f alpha=%s",
+                 number, phase0, index, source, weight, expected, alpha_text)
+    for number, word in unmatched:
+        log.error("frame %d: neutral word 0x%016x matches no neutral of the model", number, word)
+    return compared, misses, unmatched
+
+
+def check_latency(summary):
+    latency = summary[-1]["latency"]
+    assert isinstance(latency, int), f"latency not fixed: {latency}"
+    assert latency <= LATENCY_LIMIT, f"latency {latency} above the limit of {LATENCY_LIMIT}"
+
+
+async def finish_collecting(env, min_frames):
+    """Run the bit-exact checks and keep their failure, so that the PUPPI figures are still reported."""
+    try:
+        return await env.finish(min_frames=min_frames), None
+    except AssertionError as error:
+        return None, error
+
+
+def check_accuracy(pairs, log):
+    truncated = [event.phase0 for _, event in pairs if event.truncated]
+    compared, misses, unmatched = evaluate(pairs, log)
+    assert not truncated, f"{len(truncated)} events truncated, first at phase 0 {truncated[0]}"
+    assert not unmatched, f"{len(unmatched)} emitted neutral words match no neutral of the model"
+    assert compared >= ACCURACY_NEUTRALS, f"only {compared} neutrals in the run, {ACCURACY_NEUTRALS} needed"
+    fraction = (compared - len(misses)) / compared
+    assert fraction >= ACCURACY_TARGET, (f"{len(misses)} of {compared} neutrals beyond {TOLERANCE}/256 "
+                                         f"({fraction:.4%} within)")
+
+
+@cocotb.test()
+async def puppi_accuracy(dut):
+    """PUPPI weights against the float64 evaluation of the same formula over generated events."""
+    name = "puppi_accuracy"
+    env, phase0 = await start_configured(dut, name, ACCURACY_EVENTS + 1, LOWEST_THRESHOLDS)
+    source = generator.Generator("mixed")
+    events = physics_events(source, ACCURACY_EVENTS + 1, rng_for(name))
+    env.plan(generator.stream(events, phase0, generator.random_lags(source.rng, len(events))), exact=True)
+    summary, bit_exact_error = await finish_collecting(env, ACCURACY_EVENTS)
+
+    pairs, problems = written_pairs(env)
+    assert not problems, f"frame split: {problems[0]}"
+    check_accuracy(pairs, env.log)
+    if bit_exact_error is not None:
+        raise bit_exact_error
+    check_latency(summary)
+
+
+@cocotb.test()
+async def puppi_full_occupancy(dut):
+    """Full occupancy, events back to back, neutrals weighted with the reset configuration."""
+    name = "puppi_full_occupancy"
+    count = 1000
+    env = await start(dut, name, count + 1)
+    source = generator.Generator("occupancy")
+    events = [source.full_occupancy(bx) for bx in generator.bx_sequence(FIRST_BX, count + 1)]
+    env.plan(generator.stream(events, first_phase0(env), generator.random_lags(source.rng, len(events))), exact=True)
+    summary, bit_exact_error = await finish_collecting(env, count)
+
+    pairs, _ = written_pairs(env)
+    emitted = sum(1 for words, _ in pairs for word in words[1:47] if word and word_signature(word)[0] in NEUTRAL_IDS)
+    neutrals = [neutral for _, event in pairs for neutral in event.neutrals]
+    partial = sum(1 for neutral in neutrals if 0 < neutral["weight"] < WEIGHT_ONE)
+    env.log.info("MEASURE puppi_full_occupancy neutrals_built=%d neutrals_emitted=%d partial_weights=%d",
+                 len(neutrals), emitted, partial)
+    if bit_exact_error is not None:
+        raise bit_exact_error
+    check_latency(summary)
+    assert partial >= count, f"only {partial} neutrals with a weight between 0 and 256 in {count} events"
+
+
+@cocotb.test()
+async def puppi_commit_mid_run(dut):
+    """Weight threshold, one band's median and RMS and the cone limits change by COMMIT under traffic."""
+    name = "puppi_commit_mid_run"
+    count = COMMIT_EVENTS
+
+    # The region straddles bands 0 and 1
+    geometry = dict(generator.DEFAULT_GEOMETRY, center_eta=350)
+    env, phase0 = await start_configured(dut, name, count + 1, dict(LOWEST_THRESHOLDS, REGION_CENTER=350))
+    source = generator.Generator("occupancy", geometry=geometry)
+    events = [source.full_occupancy(bx) for bx in generator.bx_sequence(FIRST_BX, count + 1)]
+    env.plan(generator.stream(events, phase0, generator.random_lags(source.rng, len(events))), exact=True)
+
+    # Weight threshold in the middle of an event
+    await env.wait_cycle(phase0 + COMMIT_SPACING * 48 + 21)
+    await commit_settings(env, {"SUPPRESS": suppress(1, 128)})
+
+    # Median and RMS of band 1 committed exactly in a phase-0 cycle
+    await env.wait_cycle(phase0 + 2 * COMMIT_SPACING * 48 - 40)
+    await env.write(ADDRESS["PUPPI_MEDIAN1"], 1500)
+    await env.write(ADDRESS["PUPPI_RMS1"], 256)
+    await env.access_at(phase0 + 2 * COMMIT_SPACING * 48, True, ADDRESS["COMMIT"], 1)
+
+    # Cone limits, the reset RMS back in band 1, then a low median in band 0
+    await env.wait_cycle(phase0 + 3 * COMMIT_SPACING * 48 + 5)
+    await commit_settings(env, {"PUPPI_R2": puppi_r2(40, 1200), "PUPPI_RMS1": 512, "SUPPRESS": suppress(1, 0)})
+    await env.wait_cycle(phase0 + 4 * COMMIT_SPACING * 48 + 33)
+    await commit_settings(env, {"PUPPI_R2": puppi_r2(0, 9000), "PUPPI_MEDIAN0": 200})
+    summary, bit_exact_error = await finish_collecting(env, count)
+
+    # Every setting must have carried partially weighted neutrals in both bands
+    settings = {}
+    for event in env.results[-1].events:
+        config = event.config
+        key = (config["weight_threshold"], config["puppi_median"], config["puppi_rms"], config["rmin_sq"],
+               config["r0_sq"])
+        bands = settings.setdefault(key, Counter())
+        for neutral in event.neutrals:
+            if 0 < neutral["weight"] < WEIGHT_ONE:
+                bands[neutral["band"]] += 1
+    env.log.info("MEASURE puppi_commit_mid_run settings=%d partial_weights_per_band=%s", len(settings),
+                 [dict(bands) for bands in settings.values()])
+    if bit_exact_error is not None:
+        raise bit_exact_error
+    check_latency(summary)
+    assert len(settings) == 5, f"{len(settings)} configurations seen, five expected"
+    thin = [dict(bands) for bands in settings.values() if bands[0] == 0 or bands[1] == 0]
+    assert not thin, f"a configuration without partially weighted neutrals in band 0 or 1: {thin}"
+
+
+CASES = ["puppi_accuracy", "puppi_full_occupancy", "puppi_commit_mid_run"]
+
+
+@pytest.mark.parametrize("case", CASES)
+def test_top_puppi(case):
+    run_module(__name__, case)
+
+
+def offline_trace(events, lags, phase0, settings):
+    """The accuracy stream with its start-up commit, as the model takes it without a simulator."""
+    apb, cycle = [], 4
+    for name, value in list(settings.items()) + [("COMMIT", 1)]:
+        apb.append((cycle, True, ADDRESS[name], value, 0xF))
+        cycle += 3
+    beats = generator.stream(events, phase0, lags)
+    end = max(link[-1][0] for link in beats if link) + 2 * LATENCY_LIMIT
+    return Trace(ready_cycle=2, beats=beats, end_cycle=end, apb=apb)
+
+
+def test_model_accuracy():
+    """The specified integer arithmetic, through the bit-exact model alone, against float64."""
+    source = generator.Generator("mixed")
+    rng = np.random.default_rng(zlib.crc32(b"model_accuracy"))
+    events = physics_events(source, ACCURACY_EVENTS + 1, rng)
+    lags = generator.random_lags(source.rng, len(events))
+    result = Model().run(offline_trace(events, lags, COMMIT_LEAD, LOWEST_THRESHOLDS))
+    pairs = [(event.words, event) for event in result.events if event.words is not None]
+    log = logging.getLogger("model_accuracy")
+    check_accuracy(pairs, log)

@@ -2,23 +2,25 @@
 
 Giulianova-PFC is one instance of a level-1 trigger correlator. Every 48 cycles
 of a 320 MHz clock it takes one detector region on four 64-bit AXI4-Stream
-links, builds particle-flow candidates, sorts them by pt and ships the best 46
-as one 48-word CRC-protected frame on one AXI4-Stream lane, with a fixed
-latency of 256 cycles. An APB4 port holds the registers, tables and counters.
+links, links tracks to calorimeter clusters and muons, builds up to 72
+particle-flow candidates, weights the neutral ones with PUPPI, sorts them by pt
+and ships the best 46 as one 48-word CRC-protected frame on one AXI4-Stream
+lane, with a fixed latency of 256 cycles. An APB4 port holds the registers,
+tables and counters.
 
 ```
- tracks ───► link_rx ─┐                        ┌─► puppi_vertex ──┐                          keys
- hadronic ─► link_rx ─┤                        │   (3 PV sets)    │                     ┌─► sorter ─────┐
- em ───────► link_rx ─┼─► regionizer ─ track ──┼─► pf_arbiter ────┴─► puppi_weight ─► packer            ├─► framer ─► lane
- muon+vtx ─► link_rx ─┘   (2 banks)    stream      (3 track copies)                     └─► cand_store ─┘   (2-frame buffer)
-                ▲                                                                          words
-             cadence          regs: APB4, shadow copies, commit token, counters ─► every unit
+ tracks ───► link_rx ─┐                        ┌─► puppi_vertex ─────────► puppi_cone x4 ─┐                        keys
+ hadronic ─► link_rx ─┤                        │   (3 PV sets)             (3 lane sets)   │                  ┌─► sorter ─────┐
+ em ───────► link_rx ─┼─► regionizer ─ track ──┼─► had_linker ─┐                          ▼                  │   (2 banks)    ├─► framer ─► lane
+ muon+vtx ─► link_rx ─┘   (2 banks)    stream  ├─► em_linker ──┼─► pf_arbiter ──────► puppi_weight ─► packer ┤                │   (2-frame buffer)
+                ▲                              └─► mu_linker ──┘   (sums, 2 lanes)                           └─► cand_store ─┘
+             cadence          regs: APB4, shadow copies, commit token, counters ─► every unit        words (3 copies)
 ```
 
 ## Features
 
-The full data path runs at real sizes and builds charged candidates. The
-linkers, neutral candidates and PUPPI cone sums are not built yet.
+The full data path runs at real sizes with every candidate class: charged
+hadrons, electrons, muons, neutral hadrons and photons.
 
 - Cadence timer that finds the 48-cycle grid by itself, confirms it with the
   crossing number, and drops and regains the lock without losing events in
@@ -28,9 +30,16 @@ linkers, neutral candidates and PUPPI cone sums are not built yet.
   never stall after reset.
 - Regionizer with global-to-local coordinates, phi wrap at plus or minus pi,
   half-open core and halo tests, two banks and per-link geometry commit.
-- Charged candidates from every core track, vertex association per eta band,
-  PUPPI weight stage at its final depth, packer with rounding, saturation and
-  zero suppression.
+- Hadronic linker as a 24-PE systolic array, one track a cycle, best cluster by
+  dR squared. EM and muon linkers with 16 and 4 object PEs and a pipelined
+  claim network, electron tagging by quality and E/p.
+- Particle-flow arbiter with track sums two tracks a cycle, EM subtraction,
+  resolution tables and neutral hadrons and photons on a second lane.
+- Vertex association per eta band, PUPPI cone sums over all 32 track lanes in
+  four slices, alpha through a log table, the chi-squared probability and the
+  weighted pt, with no divider in the data path.
+- Packer with rounding, saturation and zero suppression by pt class, vertex
+  and PUPPI weight.
 - Two-lane insertion sorter into 46 slots, ordered by pt, id and input index.
   It moves 24-bit keys only, and the candidate words wait in a store until the
   framer reads them in key order.
