@@ -30,12 +30,20 @@ Test levels
    * - Model
      - ``dv/model/tests``: word layouts, CRC against zlib, sorter against
        lexsort, conservation on generated events, lock scenarios, region
-       edges, drop rule, register rules. Pure Python, seconds.
+       edges, drop rule, register rules, linking and claim ties, the track
+       sums and the resolution cut worked by hand, the PUPPI tables and alpha
+       against floating point, and every candidate of generated events
+       against a second, brute-force reference of the rules. Pure Python,
+       seconds.
    * - Unit
      - ``test_cadence`` and ``test_link_rx`` (cadence and receivers cycle by
        cycle), ``test_regionizer``, ``test_regs`` (through cocotbext-apb, plus a
        check of the C header), ``test_packer``, ``test_vertex_arbiter``
-       (arbiter, vertex association and weight stage together),
+       (arbiter with random links and clusters, vertex association and
+       weight stage together), ``test_had_linker`` (ties, the limit, empty
+       sets, token and immediate commits), ``test_puppi`` (four cone slices
+       and the weight unit against the model, every edge of the PUPPI
+       arithmetic),
        ``test_sorter``, ``test_framer`` (behavioural and macro-model RAM
        builds), ``test_smoke_pkg``.
    * - Top level
@@ -112,6 +120,39 @@ Top-level test list
      - Review case S5
    * - ``clear_meets_discarded_beat``
      - A counter clear in the cycle of an increment
+   * - ``full_physics_1000``
+     - 1,000 full physics events (jets whose pions leave EM and hadronic
+       deposits, isolated electrons and muons, photons, neutral hadrons,
+       pile-up in z0), every slot of every link filled, every candidate class
+       on the lane, latency fixed
+   * - ``charged_pion``
+     - Review case S1: 20 GeV track, 2 GeV EM and 18 GeV hadronic cluster give
+       one charged hadron and no neutral
+   * - ``electron_limits``
+     - Electron tag exactly at the E/p tolerance and at the quality minimum,
+       and one step past each
+   * - ``em_tie``, ``muon_and_electron``
+     - A track claimed by two EM clusters at equal dR squared, a track
+       claimed by a muon and an electron-like cluster
+   * - ``resolution_cut``, ``neutral_pt_range``
+     - Remainders exactly at the resolution cut and one above, neutral pt
+       past the output range, a saturated track sum
+   * - ``truncation_ties``
+     - Equal output pt across the cut among neutral hadrons, photons and
+       charged hadrons
+   * - ``empty_after_full`` (neutral)
+     - Empty events right after full physics events
+   * - ``linking_config_mid_run``
+     - Resolution tables, ``res_k`` and the dR limits committed under traffic,
+       bit-exact on the token's event
+   * - ``puppi_accuracy``
+     - The accuracy target over at least 10,000 neutrals, thresholds at their
+       lowest, at most 46 survivors per event, every miss printed
+   * - ``puppi_full_occupancy``
+     - 1,000 full events with partially weighted neutrals, bit-exact
+   * - ``puppi_commit_mid_run``
+     - ``weight_threshold``, a band's median and RMS, ``rmin_sq`` and
+       ``r0_sq`` committed under traffic, bit-exact on the token's event
 
 Cover points
 ------------
@@ -145,15 +186,22 @@ collected by a tool. The coverage target joins CI once every unit is built.
      - ``test_regs``, ``clear_meets_discarded_beat``
    * - Every suppression reason and id class
      - ``test_packer``
+   * - Every candidate class emitted
+     - ``full_physics_1000``
+   * - Link ties, pairs exactly at the limit, a claim at equal dR squared
+     - ``test_had_linker``, ``em_tie``, ``test_model_linking``
+   * - Remainder exactly at the cut, saturated track sum, muon-claimed EM
+       cluster giving a photon
+     - ``test_vertex_arbiter``, ``resolution_cut``, ``muon_and_electron``
+   * - No PV track in the cone, dR squared at both cone limits, largest sum,
+       RMS 0, index 511 and 512, alpha at the median
+     - ``test_puppi``
 
 Planned work
 ------------
 
-- Neutral candidates, linkers and PUPPI cones, with the rules already in the
-  specification. The test plan adds the case of a charged pion that leaves a
-  small electromagnetic deposit (review case S1): the frame must carry the
-  charged hadron and no neutral hadron from its hadronic cluster.
 - Line, branch and cover-point coverage (``make coverage``).
+- Placement and routing unit by unit (``make pnr``) with the gate-level check.
 
 Known issues
 ------------
@@ -190,9 +238,24 @@ suite.
        tells the two apart. Faults M09, M23 and M26 are proved equivalent by
        eqy instead (M23 at the sorter's formal size).
    * - Balance of the fault table
-     - 17 of the 23 rows sit in control logic. The draw takes half of each
-       unit's share from control lines, and a unit with a share of one takes a
-       control line.
+     - 17 of the 30 rows sit in control logic. The first 23 rows held 17
+       control lines, and rows are only added, so the seven rows of the
+       linkers, the arbiter and the PUPPI units were drawn from data lines
+       only. Half and half needs 34 rows, above the 30 of the requirements.
+   * - Accuracy at a small RMS
+     - The accuracy target is met at the reset PUPPI registers (``puppi_accuracy``).
+       Alpha has a step of 1/256, and divided by a small RMS it moves the
+       weight by more: on random cones, 4 in 20,000 neutrals miss 2/256 at an
+       RMS of 64 (0.25), 21 at 32 and 26 at 16.
+   * - PUPPI cone slice above the cell budget
+     - Each ``gpf_puppi_cone`` slice synthesizes to about 34,800 cells against
+       the plan's 30,000. The eight 512-entry reciprocal lookups take about
+       4,800 of them.
+   * - Time-zero clock edge in unit testbenches
+     - With random initial values a unit testbench can see a clock edge at
+       time 0 with ``rst_ni`` high. The linkers guard their checks with
+       ``GPF_CHECK_RESET``, and the other units rely on their testbenches
+       holding reset first.
    * - Hold margin before clock tree
      - The hold slack at the fast corner is +1.3 ps on the synthesized netlist
        with an ideal clock. The real figure comes with the clock tree.

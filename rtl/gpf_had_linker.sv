@@ -117,15 +117,7 @@ module gpf_had_linker
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // A random start can give rst_ni and clk_i high and a clock edge at
-  // time 0, so the checks wait for a clock edge with reset asserted.
-  logic check_rst_n;
-  logic reset_seen;
-
-  initial reset_seen = 1'b0;
-  always @(posedge clk_i) if (!rst_ni) reset_seen <= 1'b1;
-
-  assign check_rst_n = rst_ni & reset_seen;
+  `GPF_CHECK_RESET(check_rst_n)
 
   logic trk_more;  // another track slot follows
   logic res_more;  // another result slot follows

@@ -141,15 +141,7 @@ module gpf_had_linker_pe
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // A random start can give rst_ni and clk_i high and a clock edge at
-  // time 0, so the checks wait for a clock edge with reset asserted.
-  logic check_rst_n;
-  logic reset_seen;
-
-  initial reset_seen = 1'b0;
-  always @(posedge clk_i) if (!rst_ni) reset_seen <= 1'b1;
-
-  assign check_rst_n = rst_ni & reset_seen;
+  `GPF_CHECK_RESET(check_rst_n)
 `endif
 
   `GPF_ASSERT(TakeNeedsBoth, take |-> $past(trk_valid_o && cluster_valid_q), clk_i, check_rst_n)

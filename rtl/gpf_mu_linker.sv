@@ -83,17 +83,9 @@ module gpf_mu_linker
   end
 
   // ASSERTIONS
-`ifndef SYNTHESIS
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;  // checks start with the first reset
-  /* verilator lint_on PROCASSINIT */
+  `GPF_CHECK_RESET(check_rst_n)
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) reset_seen <= 1'b1;
-  end
-`endif
-
-  `GPF_ASSERT(TagUnused, tag == '0, clk_i, rst_ni && reset_seen)
-  `GPF_ASSERT_KNOWN(LinkKnown, link_o, clk_i, rst_ni && reset_seen)
+  `GPF_ASSERT(TagUnused, tag == '0, clk_i, check_rst_n)
+  `GPF_ASSERT_KNOWN(LinkKnown, link_o, clk_i, check_rst_n)
 
 endmodule

@@ -309,11 +309,7 @@ module gpf_track_claim
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Checks start with the first reset, because a testbench may clock the unit
-  // with random state before it asserts rst_ni.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  `GPF_CHECK_RESET(check_rst_n)
   logic trk_more;  // another track slot follows
   logic [DoneDelay-1:0] first_line_q;  // slot 0 seen n + 1 cycles ago
   logic [NumTracks-1:0] stored_q;  // slots of the event that hold a track
@@ -321,10 +317,6 @@ module gpf_track_claim
   logic shared_track;
 
   assign trk_more = trk_slot_i.active && !trk_slot_i.last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) reset_seen <= 1'b1;
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -352,28 +344,28 @@ module gpf_track_claim
   `GPF_ASSERT_INIT(LimitFitsSquares, SumW > SquareW)
 
   `GPF_ASSERT(TrkFirstAtZero, trk_slot_i.active && trk_slot_i.first |-> trk_slot_i.slot == '0,
-              clk_i, rst_ni && reset_seen)
+              clk_i, check_rst_n)
   `GPF_ASSERT(TrkLastAtEnd,
               trk_slot_i.active && trk_slot_i.last |-> trk_slot_i.slot == SlotW'(NumTracks - 1),
-              clk_i, rst_ni && reset_seen)
+              clk_i, check_rst_n)
   `GPF_ASSERT(TrkSlotsFollow, trk_more |=> trk_slot_i.active && !trk_slot_i.first, clk_i,
-              rst_ni && reset_seen)
+              check_rst_n)
   `GPF_ASSERT(TrkSlotsCount, trk_more |=> trk_slot_i.slot == $past(trk_slot_i.slot) + 1'b1, clk_i,
-              rst_ni && reset_seen)
+              check_rst_n)
   `GPF_ASSERT(TrkStartsWithFirst, trk_slot_i.active && !trk_slot_i.first |-> $past(trk_more),
-              clk_i, rst_ni && reset_seen)
+              clk_i, check_rst_n)
   `GPF_ASSERT(EventsApart, trk_first |-> first_line_q[CadenceCycles-2:0] == '0, clk_i,
-              rst_ni && reset_seen)
+              check_rst_n)
   `GPF_ASSERT(
       ResultBeforeReload,
       result_load_q |-> !(broadcast_step_q.active || diff_step_q.active || square_step_q.active),
-      clk_i, rst_ni && reset_seen)
-  `GPF_ASSERT(KeptTrackStored, result_load_q |-> keep_stored == '1, clk_i, rst_ni && reset_seen)
-  `GPF_ASSERT(OneObjectPerTrack, !shared_track, clk_i, rst_ni && reset_seen)
-  `GPF_ASSERT(TagOnlyLinked, (tag_o & ~linked_o) == '0, clk_i, rst_ni && reset_seen)
-  `GPF_ASSERT(DoneAfterFirst, done_o == first_line_q[DoneDelay-1], clk_i, rst_ni && reset_seen)
-  `GPF_ASSERT(TimerFree, result_load_q |-> !armed_q, clk_i, rst_ni && reset_seen)
-  `GPF_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni && reset_seen)
-  `GPF_ASSERT_KNOWN(LinksKnown, {linked_o, track_o, tag_o}, clk_i, rst_ni && reset_seen)
+      clk_i, check_rst_n)
+  `GPF_ASSERT(KeptTrackStored, result_load_q |-> keep_stored == '1, clk_i, check_rst_n)
+  `GPF_ASSERT(OneObjectPerTrack, !shared_track, clk_i, check_rst_n)
+  `GPF_ASSERT(TagOnlyLinked, (tag_o & ~linked_o) == '0, clk_i, check_rst_n)
+  `GPF_ASSERT(DoneAfterFirst, done_o == first_line_q[DoneDelay-1], clk_i, check_rst_n)
+  `GPF_ASSERT(TimerFree, result_load_q |-> !armed_q, clk_i, check_rst_n)
+  `GPF_ASSERT_KNOWN(DoneKnown, done_o, clk_i, check_rst_n)
+  `GPF_ASSERT_KNOWN(LinksKnown, {linked_o, track_o, tag_o}, clk_i, check_rst_n)
 
 endmodule

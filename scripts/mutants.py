@@ -198,6 +198,10 @@ def prove_equivalent(row, work):
         config += [f"[{side}]",
                    f"read_slang -D SYNTHESIS -I {include} {parameters} {files} --top {module}",
                    f"prep -top {module}", ""]
+    # The faulted register itself differs by construction, so it is no match point
+    target = re.match(r"(\w+)(\[[^\]]*\])*\s*<?=", row["old"])
+    if target:
+        config += [f"[match {module}]", f"gold-nomatch {target.group(1)}", f"gate-nomatch {target.group(1)}", ""]
     config += ["[strategy sby]", "use sby", "depth 5", "engine smtbmc bitwuzla", ""]
     (work / "proof.eqy").write_text("\n".join(config))
     proof = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True, text=True, timeout=1800)

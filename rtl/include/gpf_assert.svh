@@ -7,6 +7,7 @@
 `define GPF_ASSERT_KNOWN(__name, __sig, __clk = clk_i, __rst_n = rst_ni)
 `define GPF_ASSERT_INIT(__name, __prop)
 `define GPF_COVER(__name, __prop, __clk = clk_i, __rst_n = rst_ni)
+`define GPF_CHECK_RESET(__name, __clk = clk_i, __rst_n = rst_ni)
 `else
 // Concurrent property, checked while out of reset
 `define GPF_ASSERT(__name, __prop, __clk = clk_i, __rst_n = rst_ni) \
@@ -25,6 +26,16 @@
 
 `define GPF_COVER(__name, __prop, __clk = clk_i, __rst_n = rst_ni) \
   __name : cover property (@(posedge __clk) disable iff (!(__rst_n)) (__prop));
+
+// Reset for checks that hold only after a first reset. A random start can give
+// rst_ni and clk_i high and a clock edge at time 0, so such checks wait for a
+// clock edge with reset asserted.
+`define GPF_CHECK_RESET(__name, __clk = clk_i, __rst_n = rst_ni) \
+  logic gpf_reset_seen; \
+  logic __name; \
+  initial gpf_reset_seen = 1'b0; \
+  always @(posedge __clk) if (!(__rst_n)) gpf_reset_seen <= 1'b1; \
+  assign __name = (__rst_n) && gpf_reset_seen;
 `endif
 
 `endif

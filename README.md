@@ -59,33 +59,38 @@ known issues in [doc/verification.rst](doc/verification.rst). Software includes
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, first input word to frame header | at most 320 cycles, same for every event | 256 on every event | `make test` (`test_top_stream`) |
-| Throughput, full occupancy, no input stall | 1,000 events at 48 cycles | 1,000 events, tready never low, one frame per 48 cycles | `make test` (`test_top_stream`) |
+| Latency, first input word to frame header | at most 320 cycles, same for every event | 256 on every event | `make test` (`test_top_stream`, `test_top_neutral`, `test_top_puppi`) |
+| Throughput, full occupancy, no input stall | 1,000 events at 48 cycles | 1,000 events, tready never low, one frame per 48 cycles, with every candidate class | `make test` (`full_occupancy_1000`, `full_physics_1000`, `puppi_full_occupancy`) |
 | Frames bit-exact against the reference model, CRC against zlib | every frame | every frame of every top-level test | `make test` |
-| One-line RTL faults caught | every fault killed or proved equivalent, at most two waived | 23 faults: 19 killed, 3 proved equivalent by eqy, 1 waived | `make mutants` |
+| PUPPI weight within 2/256 of float64 | at least 99% of neutrals | 100% of 11,233 neutrals (8,221 read from frames, 3,012 from the model where no word is sent), no miss | `make test` (`puppi_accuracy`) |
+| One-line RTL faults caught | every fault killed or proved equivalent, at most two waived | MUTANT_FIGURE | `make mutants` |
 | Sorter order and conservation, one frame per cadence | proved at 4 slots and 6 inputs, and at a small frame | full proofs (sorter depth 12, framer depth 16 and unbounded PDR) | `make formal` |
-| Setup slack at the slow corner (WC), 320 MHz | at least 0 | +1,395 ps | `make synth` |
+| Setup slack at the slow corner (WC), 320 MHz | at least 0 | +1,414 ps | `make synth` |
 | Hold slack at the fast corner (BC) | at least 0 | +1.3 ps | `make synth` |
-| Cells per unit | about 30,000 (plan budget) | at most 23,042 (regionizer with its four locate stages) | `make synth` |
+| Cells per unit | about 30,000 (plan budget) | at most 26,639 (arbiter), except each PUPPI cone slice at 34,808 | `make synth` |
 
 `make synth` times the synthesized netlist with an ideal clock and no wire
 load, so the slacks show the logic depth only. Placement and routing are not
-run yet. The last run gave 77,145 cells for the instance:
+run yet. The last run gave 307,838 cells for the instance:
 
 | Unit | Cells |
 |---|---|
-| gpf_sorter | 21,209 |
-| gpf_regionizer (plus 4 x gpf_regionizer_locate, 4,972) | 18,070 |
-| gpf_regs (plus 46 x gpf_counter, 9,612) | 8,705 |
-| gpf_framer | 3,631 |
-| gpf_packer | 2,956 |
-| gpf_pf_arbiter | 2,564 |
+| gpf_puppi_cone (4 slices) | 139,233 |
+| gpf_pf_arbiter (plus gpf_pf_sums 17,102 and gpf_pf_neutral 6,860) | 2,677 |
+| gpf_had_linker (plus 24 x gpf_had_linker_pe, 25,847) | 247 |
+| gpf_em_linker (plus its gpf_track_claim, 24,399) | 1,294 |
+| gpf_mu_linker (plus its gpf_track_claim, 4,826) | 72 |
+| gpf_sorter | 20,915 |
+| gpf_regionizer (plus 4 x gpf_regionizer_locate, 4,972) | 18,064 |
+| gpf_puppi_weight (plus gpf_puppi_recip, 1,971) | 10,046 |
+| gpf_regs (plus 46 x gpf_counter, 9,612) | 8,797 |
+| gpf_framer | 3,541 |
+| gpf_packer | 2,934 |
 | gpf_link_rx (4 instances) | 2,077 |
 | gpf_puppi_vertex | 1,272 |
-| gpf_puppi_weight | 1,001 |
 | gpf_cadence | 604 |
 | gpf_cand_store | 447 |
-| gpf_ram_1r1w (8 instances, macros) | 16 |
+| gpf_ram_1r1w (10 instances, macros) | 20 |
 
 ## Running
 
