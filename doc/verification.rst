@@ -41,7 +41,9 @@ Test levels
        check of the C header), ``test_packer``, ``test_vertex_arbiter``
        (arbiter with random links and clusters, vertex association and
        weight stage together), ``test_had_linker`` (ties, the limit, empty
-       sets, token and immediate commits), ``test_puppi`` (four cone slices
+       sets, token and immediate commits), ``test_had_linker_pe`` (one
+       element cycle by cycle against its own reference, traffic from the
+       first cycle after every reset), ``test_puppi`` (four cone slices
        and the weight unit against the model, every edge of the PUPPI
        arithmetic),
        ``test_sorter``, ``test_framer`` (behavioural and macro-model RAM
@@ -231,6 +233,12 @@ suite.
    * - Output word timing under backpressure
      - The model predicts drop decisions from the observed transfers but not
        the cycle of each word while the lane is stalled.
+   * - Waived fault M31
+     - In the neutral pass, the reset value of the cut-stage photon flag is
+       read only together with the cut-stage slot flag, which is reset in the
+       same branch, so it differs from the original only in the first cycle
+       after reset on a slot that carries no candidate. eqy cannot prove it,
+       because its partitions cut the design at the matched slot flag.
    * - Waived fault M14
      - In the vertex unit, ``active | first`` in place of ``active & first``
        differs only on stream slots after the first. The vertex input and the

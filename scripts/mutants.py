@@ -53,7 +53,7 @@ UNIT_TESTS = {
     "rtl/gpf_sorter.sv": "dv/tests/unit/test_sorter.py",
     "rtl/gpf_framer.sv": "dv/tests/unit/test_framer.py",
     "rtl/gpf_cand_store.sv": "dv/tests/unit/test_cand_store.py",
-    "rtl/gpf_had_linker_pe.sv": "dv/tests/unit/test_had_linker.py",
+    "rtl/gpf_had_linker_pe.sv": "dv/tests/unit/test_had_linker_pe.py",
     "rtl/gpf_had_linker.sv": "dv/tests/unit/test_had_linker.py",
     "rtl/gpf_track_claim.sv": "dv/tests/top/test_top_neutral.py::test_top_neutral[em_tie]",
     "rtl/gpf_em_linker.sv": "dv/tests/top/test_top_neutral.py::test_top_neutral[electron_limits]",
@@ -198,10 +198,6 @@ def prove_equivalent(row, work):
         config += [f"[{side}]",
                    f"read_slang -D SYNTHESIS -I {include} {parameters} {files} --top {module}",
                    f"prep -top {module}", ""]
-    # The faulted register itself differs by construction, so it is no match point
-    target = re.match(r"(\w+)(\[[^\]]*\])*\s*<?=", row["old"])
-    if target:
-        config += [f"[match {module}]", f"gold-nomatch {target.group(1)}", f"gate-nomatch {target.group(1)}", ""]
     config += ["[strategy sby]", "use sby", "depth 5", "engine smtbmc bitwuzla", ""]
     (work / "proof.eqy").write_text("\n".join(config))
     proof = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True, text=True, timeout=1800)
