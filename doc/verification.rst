@@ -14,7 +14,7 @@ Independent checks run beside the model on every frame: the CRC through
 zero fields, and conservation (emitted + truncated + suppressed = built).
 
 The hardest units have testbenches of their own, with expected values from
-small Python references written by their designers from the specification.
+the model or from small Python references written from the specification.
 Assertions are on in every run. Every test has a cycle watchdog, so a hang
 fails the test.
 
@@ -266,4 +266,6 @@ suite.
        holding reset first.
    * - Hold margin before clock tree
      - The hold slack at the fast corner is +1.3 ps on the synthesized netlist
-       with an ideal clock. The real figure comes with the clock tree.
+       with an ideal clock, and 0.0 ps on the input ports that feed register-file
+       macros when the arbiter and the weight unit are synthesized alone. The
+       real figure comes with the clock tree.

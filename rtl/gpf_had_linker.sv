@@ -118,34 +118,10 @@ module gpf_had_linker
   // ASSERTIONS
 `ifndef SYNTHESIS
   `GPF_CHECK_RESET(check_rst_n)
-
-  logic trk_more;  // another track slot follows
-  logic res_more;  // another result slot follows
-
-  assign trk_more = trk_slot_i.active && !trk_slot_i.last;
-  assign res_more = res_slot_o.active && !res_slot_o.last;
 `endif
 
-  `GPF_ASSERT(TrkFirstAtZero, trk_slot_i.active && trk_slot_i.first |-> trk_slot_i.slot == '0,
-              clk_i, check_rst_n)
-  `GPF_ASSERT(TrkLastAtEnd,
-              trk_slot_i.active && trk_slot_i.last |-> trk_slot_i.slot == SlotW'(NumTracks - 1),
-              clk_i, check_rst_n)
-  `GPF_ASSERT(TrkSlotsFollow, trk_more |=> trk_slot_i.active && !trk_slot_i.first, clk_i,
-              check_rst_n)
-  `GPF_ASSERT(TrkSlotsCount, trk_more |=> trk_slot_i.slot == $past(trk_slot_i.slot) + 1'b1, clk_i,
-              check_rst_n)
-  `GPF_ASSERT(TrkStartsWithFirst, trk_slot_i.active && !trk_slot_i.first |-> $past(trk_more),
-              clk_i, check_rst_n)
-  `GPF_ASSERT(ResFirstAtZero, res_slot_o.active && res_slot_o.first |-> res_slot_o.slot == '0,
-              clk_i, check_rst_n)
-  `GPF_ASSERT(ResLastAtEnd,
-              res_slot_o.active && res_slot_o.last |-> res_slot_o.slot == SlotW'(NumTracks - 1),
-              clk_i, check_rst_n)
-  `GPF_ASSERT(ResSlotsFollow, res_more |=> res_slot_o.active && !res_slot_o.first, clk_i,
-              check_rst_n)
-  `GPF_ASSERT(ResSlotsCount, res_more |=> res_slot_o.slot == $past(res_slot_o.slot) + 1'b1, clk_i,
-              check_rst_n)
+  `GPF_ASSERT_STREAM(Trk, trk_slot_i, NumTracks - 1, clk_i, check_rst_n)
+  `GPF_ASSERT_STREAM(Res, res_slot_o, NumTracks - 1, clk_i, check_rst_n)
   `GPF_ASSERT(LinkedInSlot, res_o.linked |-> res_slot_o.active, clk_i, check_rst_n)
   `GPF_ASSERT(LinkedClusterInRange, res_o.linked |-> res_o.cluster < HadSlotW'(NumHad), clk_i,
               check_rst_n)

@@ -304,12 +304,7 @@ module gpf_pf_arbiter
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic trk_more;  // another track slot follows
-  logic out_more;  // another window slot follows
   logic token_waiting;  // a token event has passed slot 0 and not loaded its settings
-
-  assign trk_more = trk_slot_i.active && !trk_slot_i.last;
-  assign out_more = slot_o.active && !slot_o.last;
 
   always_comb begin
     token_waiting = 1'b0;
@@ -320,18 +315,9 @@ module gpf_pf_arbiter
 `endif
 
   `GPF_ASSERT(TrkSetInRange, trk_slot_i.active |-> desc_i.set < SetW'(NumSets))
-  `GPF_ASSERT(TrkFirstAtZero, trk_slot_i.active && trk_slot_i.first |-> trk_slot_i.slot == '0)
-  `GPF_ASSERT(TrkLastAtEnd,
-              trk_slot_i.active && trk_slot_i.last |-> trk_slot_i.slot == SlotW'(NumTracks - 1))
-  `GPF_ASSERT(TrkSlotsFollow, trk_more |=> trk_slot_i.active && !trk_slot_i.first)
-  `GPF_ASSERT(TrkSlotsCount, trk_more |=> trk_slot_i.slot == $past(trk_slot_i.slot) + 1'b1)
-  `GPF_ASSERT(TrkStartsWithFirst, trk_slot_i.active && !trk_slot_i.first |-> $past(trk_more))
+  `GPF_ASSERT_STREAM(Trk, trk_slot_i, NumTracks - 1)
   `GPF_ASSERT(WindowsApart, start |-> !rd_active_q)
-  `GPF_ASSERT(OutFirstAtZero, slot_o.active && slot_o.first |-> slot_o.slot == '0)
-  `GPF_ASSERT(OutLastAtEnd, slot_o.active && slot_o.last |-> slot_o.slot == SlotW'(WindowSlots - 1))
-  `GPF_ASSERT(OutSlotsFollow, out_more |=> slot_o.active && !slot_o.first)
-  `GPF_ASSERT(OutSlotsCount, out_more |=> slot_o.slot == $past(slot_o.slot) + 1'b1)
-  `GPF_ASSERT(OutStartsWithFirst, slot_o.active && !slot_o.first |-> $past(out_more))
+  `GPF_ASSERT_STREAM(Out, slot_o, WindowSlots - 1)
   `GPF_ASSERT(OutValidInSlot, lane_o[0].valid |-> slot_o.active)
   `GPF_ASSERT(ChargedSlotsOnly, lane_o[0].valid |-> slot_o.slot < SlotW'(NumTracks))
   `GPF_ASSERT(ChargedIds, lane_o[0].valid |-> lane_o[0].cand.id >= PidHadronNeg)

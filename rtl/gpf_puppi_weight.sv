@@ -496,29 +496,14 @@ module gpf_puppi_weight
   end
 
   // ASSERTIONS
-`ifndef SYNTHESIS
-  logic in_more;  // another input slot follows
-  logic out_more;  // another output slot follows
-
-  assign in_more  = slot_i.active && !slot_i.last;
-  assign out_more = slot_o.active && !slot_o.last;
-`endif
-
   `GPF_ASSERT_INIT(BufferFits, NumBanks * WordW >= LanesW)
   `GPF_ASSERT(InSetInRange, slot_i.active |-> desc_i.set < SetW'(NumSets))
-  `GPF_ASSERT(InFirstAtZero, slot_i.active && slot_i.first |-> slot_i.slot == '0)
-  `GPF_ASSERT(InLastAtEnd, slot_i.active && slot_i.last |-> slot_i.slot == SlotW'(WindowSlots - 1))
-  `GPF_ASSERT(InSlotsFollow, in_more |=> slot_i.active && !slot_i.first)
-  `GPF_ASSERT(InSlotsCount, in_more |=> slot_i.slot == $past(slot_i.slot) + 1'b1)
-  `GPF_ASSERT(InStartsWithFirst, slot_i.active && !slot_i.first |-> $past(in_more))
+  `GPF_ASSERT_STREAM(In, slot_i, WindowSlots - 1)
   `GPF_ASSERT(ChargedSlotsOnly,
               slot_i.active && lane_i[0].valid |-> slot_i.slot < SlotW'(NumTracks))
   `GPF_ASSERT(OneEventInFlight, in_first |-> !armed_q)
   `GPF_ASSERT(WindowsApart, start |-> !rd_active_q)
-  `GPF_ASSERT(OutFirstAtZero, slot_o.active && slot_o.first |-> slot_o.slot == '0)
-  `GPF_ASSERT(OutSlotsFollow, out_more |=> slot_o.active && !slot_o.first)
-  `GPF_ASSERT(OutSlotsCount, out_more |=> slot_o.slot == $past(slot_o.slot) + 1'b1)
-  `GPF_ASSERT(OutLastAtEnd, slot_o.active && slot_o.last |-> slot_o.slot == SlotW'(WindowSlots - 1))
+  `GPF_ASSERT_STREAM(Out, slot_o, WindowSlots - 1)
   `GPF_ASSERT_KNOWN(SlotKnown, slot_o)
   `GPF_ASSERT_INIT(StagesFit, RatioStage > MedianStage + 1)
   `GPF_ASSERT(RecipDone, ratio_take |-> !recip_busy)

@@ -310,13 +310,10 @@ module gpf_track_claim
   // ASSERTIONS
 `ifndef SYNTHESIS
   `GPF_CHECK_RESET(check_rst_n)
-  logic trk_more;  // another track slot follows
   logic [DoneDelay-1:0] first_line_q;  // slot 0 seen n + 1 cycles ago
   logic [NumTracks-1:0] stored_q;  // slots of the event that hold a track
   logic [NumObjects-1:0] keep_stored;
   logic shared_track;
-
-  assign trk_more = trk_slot_i.active && !trk_slot_i.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -343,17 +340,7 @@ module gpf_track_claim
   `GPF_ASSERT_INIT(DoneBeforeNextResult, DoneDelay <= ResultCycle + CadenceCycles)
   `GPF_ASSERT_INIT(LimitFitsSquares, SumW > SquareW)
 
-  `GPF_ASSERT(TrkFirstAtZero, trk_slot_i.active && trk_slot_i.first |-> trk_slot_i.slot == '0,
-              clk_i, check_rst_n)
-  `GPF_ASSERT(TrkLastAtEnd,
-              trk_slot_i.active && trk_slot_i.last |-> trk_slot_i.slot == SlotW'(NumTracks - 1),
-              clk_i, check_rst_n)
-  `GPF_ASSERT(TrkSlotsFollow, trk_more |=> trk_slot_i.active && !trk_slot_i.first, clk_i,
-              check_rst_n)
-  `GPF_ASSERT(TrkSlotsCount, trk_more |=> trk_slot_i.slot == $past(trk_slot_i.slot) + 1'b1, clk_i,
-              check_rst_n)
-  `GPF_ASSERT(TrkStartsWithFirst, trk_slot_i.active && !trk_slot_i.first |-> $past(trk_more),
-              clk_i, check_rst_n)
+  `GPF_ASSERT_STREAM(Trk, trk_slot_i, NumTracks - 1, clk_i, check_rst_n)
   `GPF_ASSERT(EventsApart, trk_first |-> first_line_q[CadenceCycles-2:0] == '0, clk_i,
               check_rst_n)
   `GPF_ASSERT(

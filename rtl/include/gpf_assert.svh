@@ -8,6 +8,7 @@
 `define GPF_ASSERT_INIT(__name, __prop)
 `define GPF_COVER(__name, __prop, __clk = clk_i, __rst_n = rst_ni)
 `define GPF_CHECK_RESET(__name, __clk = clk_i, __rst_n = rst_ni)
+`define GPF_ASSERT_STREAM(__name, __slot, __last, __clk = clk_i, __rst_n = rst_ni)
 `else
 // Concurrent property, checked while out of reset
 `define GPF_ASSERT(__name, __prop, __clk = clk_i, __rst_n = rst_ni) \
@@ -26,6 +27,21 @@
 
 `define GPF_COVER(__name, __prop, __clk = clk_i, __rst_n = rst_ni) \
   __name : cover property (@(posedge __clk) disable iff (!(__rst_n)) (__prop));
+
+// Slot marks of a stream: slots 0 to __last in consecutive cycles, first and
+// last on the ends
+`define GPF_ASSERT_STREAM(__name, __slot, __last, __clk = clk_i, __rst_n = rst_ni) \
+  `GPF_ASSERT(__name``FirstAtZero, __slot.active && __slot.first |-> __slot.slot == '0, __clk, \
+              __rst_n) \
+  `GPF_ASSERT(__name``LastAtEnd, __slot.active && __slot.last |-> __slot.slot == SlotW'(__last), \
+              __clk, __rst_n) \
+  `GPF_ASSERT(__name``SlotsFollow, __slot.active && !__slot.last |=> __slot.active && !__slot.first, \
+              __clk, __rst_n) \
+  `GPF_ASSERT(__name``SlotsCount, \
+              __slot.active && !__slot.last |=> __slot.slot == $past(__slot.slot) + 1'b1, __clk, \
+              __rst_n) \
+  `GPF_ASSERT(__name``StartsWithFirst, \
+              __slot.active && !__slot.first |-> $past(__slot.active && !__slot.last), __clk, __rst_n)
 
 // Reset for checks that hold only after a first reset. A random start can give
 // rst_ni and clk_i high and a clock edge at time 0, so such checks wait for a
