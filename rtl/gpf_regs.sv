@@ -507,18 +507,31 @@ module gpf_regs
   `GPF_ASSERT(ApbEnableNeedsSelect, !penable_i || psel_i)
   `GPF_ASSERT(ApbAccessAfterSetup, !(psel_i && penable_i) || ($past(psel_i) && (!$past(penable_i)
               || !$past(pready_o))))
-  `GPF_ASSERT(ApbStableInAccess, !(psel_i && penable_i) || ($stable(paddr_i) && $stable(pwrite_i)
-              && $stable(pwdata_i) && $stable(pstrb_i)))
+  `GPF_ASSERT(ApbStableInAccess, !(psel_i && penable_i) || (paddr_i == $past(paddr_i)
+              && pwrite_i == $past(pwrite_i)))
+  `GPF_ASSERT(ApbDataStableInAccess, !(psel_i && penable_i) || (pwdata_i == $past(pwdata_i)
+              && pstrb_i == $past(pstrb_i)))
   `GPF_ASSERT(ApbEnableDropsAfterAccess, !$past(psel_i && penable_i && pready_o) || !penable_i)
   `GPF_ASSERT(ReadyOutOfReset, !$past(rst_ni) || pready_o)
   `GPF_ASSERT(ErrorOnlyInAccess, !pslverr_o || (psel_i && penable_i))
-  `GPF_ASSERT_KNOWN(ResponseKnown, {pready_o, pslverr_o, prdata_o})
+  `GPF_ASSERT(GuardedWriteRefused, !(access && pwrite_i && guarded && busy_q) || pslverr_o)
 
-  `GPF_ASSERT(ShadowHeldWhileBusy, !$past(busy_q) || $stable(cfg_q))
+  `GPF_ASSERT(ShadowHeldWhileBusy, !$past(busy_q) || cfg_q == $past(cfg_q))
+  `GPF_ASSERT(ShadowOnlyByWrite, $past(write_ok && shadow) || cfg_q == $past(cfg_q))
   `GPF_ASSERT(PendingImpliesBusy, !pending_q || busy_q)
+  `GPF_ASSERT(CommitSetsBusy, !$past(commit_write) || (pending_q && busy_q))
+  `GPF_ASSERT(PendingHeld, !$past(pending_q) || pending_q || $past(commit_take_i) || commit_now_o)
+  `GPF_ASSERT(BusyHeld, !$past(busy_q) || busy_q || $past(frame_done_i && frame_commit_i)
+              || commit_now_o)
+  `GPF_ASSERT(CommitNowFromPending, !commit_now_o || ($past(pending_q) && !pending_q && !busy_q))
+  `GPF_ASSERT(CommitNowIdle, !commit_now_o || (in_flight_q == '0 && !evt_start_i))
   `GPF_ASSERT(TakeOnlyWhenPending, !commit_take_i || pending_q)
-  `GPF_ASSERT(TokenFrameOnlyWhenBusy, !(frame_done_i && frame_commit_i) || busy_q)
+  `GPF_ASSERT(TokenFrameOnlyWhenBusy, !(frame_done_i && frame_commit_i) || (busy_q && !pending_q))
   `GPF_ASSERT(InFlightNoUnderflow, !(frame_done_i && !evt_start_i) || in_flight_q != '0)
   `GPF_ASSERT(InFlightNoOverflow, !(evt_start_i && !frame_done_i) || in_flight_q != '1)
+`ifndef FORMAL
+  // The formal tools do not take $isunknown.
+  `GPF_ASSERT_KNOWN(ResponseKnown, {pready_o, pslverr_o, prdata_o})
+`endif
 
 endmodule
