@@ -1,0 +1,295 @@
+// Formal harness of the register block with a model of the commit token and of one active copy.
+module gpf_regs_formal #(
+    parameter int unsigned MaxInFlight = 6
+) (
+    input logic                                         clk_i,
+    input logic                 [                 11:0] paddr_i,
+    input logic                                         psel_i,
+    input logic                                         penable_i,
+    input logic                                         pwrite_i,
+    input logic                 [                 31:0] pwdata_i,
+    input logic                 [                  3:0] pstrb_i,
+    input logic                 [                  2:0] pprot_i,
+    input logic                                         decide_i,
+    input logic                                         done_i,
+    input logic                                         locked_i,
+    input logic                 [     gpf_pkg::BxW-1:0] expected_bx_i,
+    input gpf_pkg::rx_cnt_t     [gpf_pkg::NumLinks-1:0] rx_cnt_i,
+    input gpf_pkg::region_cnt_t [gpf_pkg::NumLinks-1:0] region_cnt_i,
+    input gpf_pkg::event_cnt_t                          event_cnt_i
+);
+
+  import gpf_pkg::cfg_t;
+  import gpf_pkg::cfg_default;
+
+  localparam int unsigned CountW = $clog2(MaxInFlight + 1);
+
+  // RESET
+  logic init_q = 1'b1;
+  logic rst_ni;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+
+  assign rst_ni = !init_q;
+
+  // APB MASTER
+  // Setup, then access phases until pready, with the request held from setup
+  // to the end of the access.
+  logic        psel_q;
+  logic        penable_q;
+  logic        pready_q;
+  logic        pwrite_q;
+  logic [11:0] paddr_q;
+  logic [31:0] pwdata_q;
+  logic [ 3:0] pstrb_q;
+  logic        pready;
+
+  always_ff @(posedge clk_i) begin
+    psel_q    <= psel_i;
+    penable_q <= penable_i;
+    pready_q  <= pready;
+    pwrite_q  <= pwrite_i;
+    paddr_q   <= paddr_i;
+    pwdata_q  <= pwdata_i;
+    pstrb_q   <= pstrb_i;
+  end
+
+  always_comb begin
+    if (!rst_ni) assume (!psel_i);
+    if (penable_i) assume (psel_i);
+    if (psel_q && (!penable_q || !pready_q)) begin
+      assume (psel_i && penable_i);
+    end
+    if (psel_i && penable_i) begin
+      assume (psel_q && (!penable_q || !pready_q));
+      assume (paddr_i == paddr_q && pwrite_i == pwrite_q && pwdata_i == pwdata_q
+              && pstrb_i == pstrb_q);
+    end
+  end
+
+  // CADENCE
+  // The cadence decides a start in event cycle -1 and takes the token then if
+  // a commit is pending. Frames are decided in start order, and at most
+  // MaxInFlight events are in flight.
+  logic              pending;
+  logic              decide;
+  logic              take;
+  logic              evt_start_q;
+  logic              token_start_q;
+  logic              frame_done;
+  logic              frame_commit;
+  logic [CountW-1:0] count_q;
+  logic [CountW-1:0] count_d;
+  logic              token_valid_q;
+  logic [CountW-1:0] token_pos_q;
+
+  assign decide       = rst_ni && decide_i && 32'(count_q) + 32'(evt_start_q) < MaxInFlight;
+  assign take         = decide && pending;
+  assign frame_done   = rst_ni && done_i && count_q != '0;
+  assign frame_commit = frame_done && token_valid_q && token_pos_q == '0;
+  assign count_d      = count_q + CountW'(evt_start_q) - CountW'(frame_done);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      evt_start_q   <= 1'b0;
+      token_start_q <= 1'b0;
+      count_q       <= '0;
+      token_valid_q <= 1'b0;
+      token_pos_q   <= '0;
+    end else begin
+      evt_start_q   <= decide;
+      token_start_q <= take;
+      count_q       <= count_d;
+      if (evt_start_q && token_start_q) begin
+        token_valid_q <= 1'b1;
+        token_pos_q   <= count_q - CountW'(frame_done);
+      end else if (frame_commit) begin
+        token_valid_q <= 1'b0;
+      end else if (frame_done && token_valid_q) begin
+        token_pos_q <= token_pos_q - 1'b1;
+      end
+    end
+  end
+
+  // DESIGN
+  logic pslverr;
+  logic [31:0] prdata;
+  cfg_t cfg;
+  logic commit_now;
+
+  gpf_regs u_regs (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .paddr_i         (paddr_i),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .pprot_i         (pprot_i),
+      .pready_o        (pready),
+      .prdata_o        (prdata),
+      .pslverr_o       (pslverr),
+      .cfg_o           (cfg),
+      .commit_pending_o(pending),
+      .commit_take_i   (take),
+      .commit_now_o    (commit_now),
+      .evt_start_i     (evt_start_q),
+      .frame_done_i    (frame_done),
+      .frame_commit_i  (frame_commit),
+      .locked_i        (locked_i),
+      .expected_bx_i   (expected_bx_i),
+      .rx_cnt_i        (rx_cnt_i),
+      .region_cnt_i    (region_cnt_i),
+      .event_cnt_i     (event_cnt_i)
+  );
+
+  // ADDRESS DECODE
+  // Typed in from the register map, apart from the design's own decode.
+  logic [3:0] page;
+  logic [5:0] word;
+  logic       access;
+  logic       write;
+  logic       commit_word;
+  logic       shadow_word;
+  logic       status_read;
+  logic       commit_write;
+
+  assign page = paddr_i[11:8];
+  assign word = paddr_i[7:2];
+  assign access = rst_ni && psel_i && penable_i && pready;
+  assign write = access && pwrite_i;
+
+  assign commit_word = page == 4'h0 && word == 6'h03;
+  assign shadow_word = (page == 4'h0 && word >= 6'h10 && word <= 6'h2B && word != 6'h23)
+                       || (page == 4'h1 && word <= 6'h1F);
+  assign status_read = access && !pwrite_i && page == 4'h0 && word == 6'h04;
+
+  // COMMIT MODEL
+  // A commit is open from its COMMIT write until a start takes it or it applies
+  // at once, and the token's event is in flight until its frame decision.
+  logic busy;
+  logic open_q;
+  logic now_q;
+  logic apply_now;
+
+  assign busy         = open_q || token_start_q || token_valid_q;
+  assign commit_write = write && commit_word && pstrb_i[0] && pwdata_i[0] && !busy;
+  assign apply_now    = open_q && !take && count_q == '0 && !evt_start_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+      now_q  <= 1'b0;
+    end else begin
+      open_q <= commit_write || (open_q && !take && !apply_now);
+      now_q  <= apply_now;
+    end
+  end
+
+  // SHADOW SNAPSHOTS
+  // The snapshot of the latest COMMIT write, the one before it, and the age of
+  // the latest in cycles, saturating at 2.
+  cfg_t       snap_q;
+  cfg_t       prev_snap_q;
+  logic [1:0] age_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      snap_q      <= cfg_default();
+      prev_snap_q <= cfg_default();
+      age_q       <= 2'd2;
+    end else if (commit_write) begin
+      snap_q      <= cfg;
+      prev_snap_q <= snap_q;
+      age_q       <= 2'd1;
+    end else if (age_q != 2'd2) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
+  // ACTIVE COPY
+  // Loaded at the start of the token's event and by the immediate commit, as
+  // every unit does at its own stage.
+  cfg_t active_q;
+  cfg_t event_cfg;
+  cfg_t expected_cfg;
+
+  assign event_cfg    = token_start_q ? cfg : active_q;
+  assign expected_cfg = age_q == 2'd2 ? snap_q : prev_snap_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      active_q <= cfg_default();
+    end else if (commit_now || (evt_start_q && token_start_q)) begin
+      active_q <= cfg;
+    end
+  end
+
+  // PREVIOUS CYCLE
+  cfg_t cfg_prev_q;
+  logic write_q;
+  logic write_busy_q;
+
+  always_ff @(posedge clk_i) begin
+    cfg_prev_q   <= cfg;
+    write_q      <= write;
+    write_busy_q <= write && busy;
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (rst_ni) begin
+      // status and token handshake follow the model
+      assert (pending == open_q);
+      assert (u_regs.busy_q == busy);
+      assert (commit_now == now_q);
+      if (status_read) assert (prdata[2:1] == {open_q, busy});
+
+      // refused while busy, accepted otherwise
+      if (write && (shadow_word || commit_word)) assert (pslverr == busy);
+
+      // the shadow changes only by a write outside busy
+      if (!write_q || write_busy_q) assert (cfg == cfg_prev_q);
+
+      // the shadow holds the committed set until the switch is done
+      if (busy) assert (cfg == snap_q);
+
+      // whole set at the switch, and only with no event in flight
+      if (evt_start_q && token_start_q) assert (cfg == snap_q);
+      if (commit_now) begin
+        assert (cfg == snap_q);
+        assert (count_q == '0 && !evt_start_q);
+      end
+
+      // every event runs with the latest commit at or before its phase 0
+      if (evt_start_q) assert (event_cfg == expected_cfg);
+
+      // links to the model state
+      if (!busy && !commit_now) assert (active_q == snap_q);
+      if (open_q || commit_now) assert (active_q == prev_snap_q);
+      if (open_q) assert (!token_valid_q);
+      if (token_valid_q) assert (active_q == snap_q && token_pos_q < count_q);
+      if (token_start_q) assert (evt_start_q && !token_valid_q && !open_q);
+      assert (age_q != 2'd1 || open_q);
+      assert (u_regs.in_flight_q == 4'(count_q));
+      assert (u_regs.pending_q == open_q);
+      assert (u_regs.commit_now_q == now_q);
+    end
+  end
+
+  // REACHABILITY
+  always_comb begin
+    if (rst_ni) begin
+      cover (commit_now && commit_write);
+      cover (evt_start_q && token_start_q && count_q != '0 && cfg != active_q);
+      cover (evt_start_q && open_q && age_q == 2'd1);
+      cover (frame_commit && evt_start_q);
+      cover (token_valid_q && count_q == CountW'(MaxInFlight));
+      cover (write && shadow_word && busy && pstrb_i != '0);
+      cover (write_q && !write_busy_q && cfg != cfg_prev_q);
+      cover (status_read && open_q);
+    end
+  end
+
+endmodule
