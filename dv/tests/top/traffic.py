@@ -12,6 +12,7 @@ from .registers import REG, STATUS_COMMIT_BUSY
 FIRST_BX = 3540  # wraps past the end of the orbit within the first events
 LEAD_IN = 16  # first header this many cycles after tready rises, clear of the quiet window
 COMMIT_SETTLE = 400
+COVER_POINTS = "dv/tests/top/gpf_top_cover.sv"
 
 def address(name):
     return REG[name]
@@ -69,8 +70,8 @@ async def wait_not_busy(env, limit=400):
 
 def run_module(module, testcase, build="sim", random_init=False):
     # From random initial state the block sits behind a power-on hold
-    toplevel, sources = "gpf_top", []
+    toplevel, sources = "gpf_top", [COVER_POINTS]
     if random_init:
-        toplevel, sources = "tb_top_power_on", ["dv/tests/top/tb_top_power_on.sv"]
+        toplevel, sources = "tb_top_power_on", ["dv/tests/top/tb_top_power_on.sv", COVER_POINTS]
     run_cocotb(name=f"top/{build}", toplevel=toplevel, test_module=module, testcase=testcase,
                random_init=random_init, sources=sources)

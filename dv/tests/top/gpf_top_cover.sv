@@ -1,0 +1,508 @@
+// Functional cover points of the correlator, bound into gpf_top.
+module gpf_top_cover
+  import gpf_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [WordW-1:0] out_tdata_o,
+    input logic             out_tvalid_o,
+    input logic             out_tready_i,
+    input logic             out_tlast_o,
+
+    input logic psel_i,
+    input logic penable_i,
+    input logic pwrite_i,
+    input logic pslverr_o,
+
+    input logic [NumLinks-1:0] hdr_valid,
+    input logic                locked,
+    input logic                lock_lost,
+    input logic                commit_pending,
+    input logic                commit_take,
+    input logic                commit_now,
+    input cfg_t                cfg,
+
+    input rx_cnt_t     [NumLinks-1:0] rx_cnt,
+    input region_cnt_t [NumLinks-1:0] region_cnt,
+    input logic                       vertex_missing,
+
+    input slot_t        trk_slot,
+    input logic         trk_valid,
+    input local_track_t trk,
+
+    input slot_t                  had_link_slot,
+    input had_link_t              had_link,
+    input logic                   em_done,
+    input em_link_t   [NumEm-1:0] em_link,
+    input mu_link_t   [NumMu-1:0] mu_link,
+    input event_cnt_t             frame_cnt
+);
+
+  `include "gpf_assert.svh"
+
+  localparam int unsigned HadLinkDelay = HadLinkCycle - TrackStreamCycle;
+  localparam int unsigned ConeStage = ConeOutCycle - ArbiterOutCycle;
+  localparam int unsigned MedianStage = ConeStage + 7;
+  localparam int unsigned RatioStage = PuppiOutCycle - ArbiterOutCycle - 7;
+  localparam logic [OutPtW-1:0] OutPtMax = '1;
+  localparam int unsigned LinkCounters = 9;  // per link in gpf_regs
+  localparam int unsigned EventCounters = 10;
+
+  // OUTPUT LANE
+  logic                                   out_transfer;
+  logic          [$clog2(FrameWords)-1:0] out_word_q;
+  logic                                   header_word;
+  logic                                   slot_word;
+  frame_header_t                          header;
+  cand_word_t                             cand_word;
+
+  assign out_transfer = out_tvalid_o && out_tready_i;
+  assign header_word = out_transfer && out_word_q == '0;
+  assign slot_word = out_transfer && out_word_q != '0 && !out_tlast_o && out_tdata_o != '0;
+  assign header = frame_header_t'(out_tdata_o);
+  assign cand_word = cand_word_t'(out_tdata_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_word_q <= '0;
+    end else if (out_transfer) begin
+      out_word_q <= out_tlast_o ? '0 : out_word_q + 1'b1;
+    end
+  end
+
+  `GPF_COVER(EmittedNeutralHadron, slot_word && cand_word.id == PidNeutralHadron)
+  `GPF_COVER(EmittedPhoton, slot_word && cand_word.id == PidPhoton)
+  `GPF_COVER(EmittedNegativeHadron, slot_word && cand_word.id == PidHadronNeg)
+  `GPF_COVER(EmittedPositiveHadron, slot_word && cand_word.id == PidHadronPos)
+  `GPF_COVER(EmittedElectron, slot_word && cand_word.id == PidElectronNeg)
+  `GPF_COVER(EmittedPositron, slot_word && cand_word.id == PidElectronPos)
+  `GPF_COVER(EmittedNegativeMuon, slot_word && cand_word.id == PidMuonNeg)
+  `GPF_COVER(EmittedPositiveMuon, slot_word && cand_word.id == PidMuonPos)
+  `GPF_COVER(EmittedSaturatedPt, slot_word && cand_word.pt == OutPtMax)
+  `GPF_COVER(FrameWithoutCandidates, header_word && header.emitted == '0)
+  `GPF_COVER(FrameWithAllSlots, header_word && header.emitted == CountW'(NumSlots))
+  `GPF_COVER(FrameFlaggedAfterDrop, header_word && header.dropped)
+
+  // OUTPUT BUFFER
+  logic decision_at_limit;
+  logic decision_past_limit;
+
+  assign decision_at_limit   = u_framer.decide && int'(u_framer.backlog_q) == FrameWords;
+  assign decision_past_limit = u_framer.decide && int'(u_framer.backlog_q) == FrameWords + 1;
+
+  `GPF_COVER(FrameDropped, frame_cnt.frame_dropped)
+  `GPF_COVER(FrameWrittenWithBufferAtLimit, decision_at_limit)
+  `GPF_COVER(FrameDroppedWithBufferPastLimit, decision_past_limit)
+
+  // LINK ERRORS
+  `GPF_COVER(TrackCrossingMismatch, rx_cnt[LinkTrk].bx_mismatch)
+  `GPF_COVER(TrackTruncated, rx_cnt[LinkTrk].truncated)
+  `GPF_COVER(TrackOverlong, rx_cnt[LinkTrk].overlong)
+  `GPF_COVER(TrackMissing, rx_cnt[LinkTrk].missing)
+  `GPF_COVER(TrackFraming, rx_cnt[LinkTrk].framing)
+
+  `GPF_COVER(HadronicCrossingMismatch, rx_cnt[LinkHad].bx_mismatch)
+  `GPF_COVER(HadronicTruncated, rx_cnt[LinkHad].truncated)
+  `GPF_COVER(HadronicOverlong, rx_cnt[LinkHad].overlong)
+  `GPF_COVER(HadronicMissing, rx_cnt[LinkHad].missing)
+  `GPF_COVER(HadronicFraming, rx_cnt[LinkHad].framing)
+
+  `GPF_COVER(EmCrossingMismatch, rx_cnt[LinkEm].bx_mismatch)
+  `GPF_COVER(EmTruncated, rx_cnt[LinkEm].truncated)
+  `GPF_COVER(EmOverlong, rx_cnt[LinkEm].overlong)
+  `GPF_COVER(EmMissing, rx_cnt[LinkEm].missing)
+  `GPF_COVER(EmFraming, rx_cnt[LinkEm].framing)
+
+  `GPF_COVER(MuonCrossingMismatch, rx_cnt[LinkMu].bx_mismatch)
+  `GPF_COVER(MuonTruncated, rx_cnt[LinkMu].truncated)
+  `GPF_COVER(MuonOverlong, rx_cnt[LinkMu].overlong)
+  `GPF_COVER(MuonMissing, rx_cnt[LinkMu].missing)
+  `GPF_COVER(MuonFraming, rx_cnt[LinkMu].framing)
+
+  `GPF_COVER(VertexMissing, vertex_missing)
+  `GPF_COVER(ObjectOutsideRegion, |region_cnt)
+
+  // CADENCE
+  logic lock_lost_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_lost_seen_q <= 1'b0;
+    end else if (lock_lost) begin
+      lock_lost_seen_q <= 1'b1;
+    end
+  end
+
+  `GPF_COVER(LockAcquired, $rose(locked) && !lock_lost_seen_q)
+  `GPF_COVER(LockLostByMisses, lock_lost && u_cadence.miss_last)
+  `GPF_COVER(LockLostByEarlyHeaders, lock_lost && u_cadence.early_last)
+  `GPF_COVER(LockLostWithEventsInFlight, lock_lost && u_regs.in_flight_q != '0)
+  `GPF_COVER(LockRegained, $rose(locked) && lock_lost_seen_q)
+  `GPF_COVER(HeadersOnSeveralLinksWhileHunting, !locked && $countones(hdr_valid) > 1)
+
+  // REGION
+  logic [NumLinks-1:0] wrap_plus_q;
+  logic [NumLinks-1:0] wrap_minus_q;
+  logic [NumLinks-1:0] inside_plus;
+  logic [NumLinks-1:0] inside_minus;
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_wrap
+    logic valid;
+    logic signed [PhiW:0] phi_diff;
+    logic placed;
+
+    assign valid = u_regionizer.gen_locate[link].u_locate.valid_i;
+    assign phi_diff = u_regionizer.gen_locate[link].u_locate.phi_diff;
+    assign placed = u_regionizer.gen_locate[link].u_locate.s1_valid_q
+        && u_regionizer.gen_locate[link].u_locate.in_region;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wrap_plus_q[link]  <= 1'b0;
+        wrap_minus_q[link] <= 1'b0;
+      end else begin
+        wrap_plus_q[link]  <= valid && int'(phi_diff) >= PhiHalfTurn;
+        wrap_minus_q[link] <= valid && int'(phi_diff) < -PhiHalfTurn;
+      end
+    end
+
+    assign inside_plus[link]  = wrap_plus_q[link] && placed;
+    assign inside_minus[link] = wrap_minus_q[link] && placed;
+  end
+
+  `GPF_COVER(PhiWrapAtPlusPi, |inside_plus)
+  `GPF_COVER(PhiWrapAtMinusPi, |inside_minus)
+
+  // HADRONIC LINKS
+  // The track of a link result left the stream HadLinkDelay cycles earlier
+  slot_t [HadLinkDelay-1:0] stream_slot_q;
+  logic  [HadLinkDelay-1:0] stream_halo_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_slot_q <= '0;
+      stream_halo_q <= '0;
+    end else begin
+      stream_slot_q <= {stream_slot_q[HadLinkDelay-2:0], trk_slot};
+      stream_halo_q <= {stream_halo_q[HadLinkDelay-2:0], trk_valid && !trk.core};
+    end
+  end
+
+  slot_t linked_slot;
+  logic  halo_track_linked;
+
+  assign linked_slot = stream_slot_q[HadLinkDelay-1];
+  assign halo_track_linked = had_link_slot.active && had_link.linked && linked_slot.active
+      && stream_halo_q[HadLinkDelay-1] && linked_slot.slot == had_link_slot.slot;
+
+  `GPF_COVER(HaloTrackLinked, halo_track_linked)
+
+  // EM AND MUON CLAIMS
+  logic em_claim_tie;
+  logic muon_electron_shared;
+
+  always_comb begin
+    em_claim_tie = 1'b0;
+    for (int i = 0; i < NumEm; i++) begin
+      for (int j = i + 1; j < NumEm; j++) begin
+        if (u_em_linker.u_claim.best_linked_q[i] && u_em_linker.u_claim.best_linked_q[j]
+            && u_em_linker.u_claim.best_slot_q[i] == u_em_linker.u_claim.best_slot_q[j]
+            && u_em_linker.u_claim.best_dr2_q[i] == u_em_linker.u_claim.best_dr2_q[j]) begin
+          em_claim_tie = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    muon_electron_shared = 1'b0;
+    for (int e = 0; e < NumEm; e++) begin
+      for (int m = 0; m < NumMu; m++) begin
+        if (em_link[e].linked && em_link[e].ele_ok && mu_link[m].linked
+            && em_link[e].track == mu_link[m].track) begin
+          muon_electron_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  `GPF_COVER(EmClaimTie, u_em_linker.u_claim.claim_q && em_claim_tie)
+  `GPF_COVER(TrackClaimedByMuonAndElectron, em_done && muon_electron_shared)
+
+  // ELECTRON TAG LIMITS
+  // A cluster pt on the window edge is exactly at the E/p limit only when
+  // pt_track * tolerance is a multiple of 16, so that bit follows the track.
+  logic ep_exact;
+  logic ep_exact_margin_q;
+  logic ep_exact_window_q;
+  logic ep_exact_broadcast_q;
+  logic [NumEm-1:0] ep_edge_diff_q;
+  logic [NumEm-1:0] ep_edge_square_q;
+  logic [NumEm-1:0] quality_at_minimum;
+
+  assign ep_exact = 4'(trk.pt * u_em_linker.tolerance) == 4'd0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ep_exact_margin_q    <= 1'b0;
+      ep_exact_window_q    <= 1'b0;
+      ep_exact_broadcast_q <= 1'b0;
+      ep_edge_diff_q       <= '0;
+      ep_edge_square_q     <= '0;
+    end else begin
+      ep_exact_margin_q    <= ep_exact;
+      ep_exact_window_q    <= ep_exact_margin_q;
+      ep_exact_broadcast_q <= ep_exact_window_q;
+      for (int i = 0; i < NumEm; i++) begin
+        ep_edge_diff_q[i] <= u_em_linker.u_claim.broadcast_valid_q
+            && u_em_linker.u_claim.obj_valid_q[i] && ep_exact_broadcast_q
+            && (u_em_linker.u_claim.obj_value_q[i] == u_em_linker.u_claim.broadcast_low_q
+                || u_em_linker.u_claim.obj_value_q[i] == u_em_linker.u_claim.broadcast_high_q);
+      end
+      ep_edge_square_q <= ep_edge_diff_q;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NumEm; i++) begin
+      quality_at_minimum[i] = u_em_linker.em_valid_i[i] && u_em_linker.em_i[i].core
+          && u_em_linker.em_i[i].quality == u_em_linker.quality_min_q;
+    end
+  end
+
+  logic ep_at_limit;
+  logic quality_load;
+
+  assign ep_at_limit = u_em_linker.u_claim.square_step_q.active
+      && (ep_edge_square_q & u_em_linker.u_claim.meet) != '0;
+  assign quality_load = u_em_linker.window_slot_q.active && u_em_linker.window_slot_q.first;
+
+  `GPF_COVER(EpAtLimitInLinkRange, ep_at_limit)
+  `GPF_COVER(QualityAtMinimum, quality_load && quality_at_minimum != '0)
+
+  // TRACK SUMS AND NEUTRALS
+  logic track_sum_full;
+
+  always_comb begin
+    track_sum_full = 1'b0;
+    for (int h = 0; h < NumHad; h++) begin
+      if (u_pf_arbiter.u_sums.sum_d[h] == '1) track_sum_full = 1'b1;
+    end
+  end
+
+  logic remainder_at_cut;
+
+  assign remainder_at_cut = u_pf_arbiter.u_neutral.cut_slot_q.active
+      && u_pf_arbiter.u_neutral.cut_entry_q.usable && !u_pf_arbiter.u_neutral.electron
+      && u_pf_arbiter.u_neutral.positive
+      && int'({u_pf_arbiter.u_neutral.remainder, 4'b0000})
+      == int'(u_pf_arbiter.u_neutral.cut_threshold_q);
+
+  `GPF_COVER(TrackSumSaturated, u_pf_arbiter.u_sums.sum_active_q && track_sum_full)
+  `GPF_COVER(RemainderAtResolutionCut, remainder_at_cut)
+
+  // PUPPI CONES
+  logic [NumSlices-1:0][LanesPerSlice-1:0] lane_at_inner;
+  logic [NumSlices-1:0][LanesPerSlice-1:0] lane_at_outer;
+
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice
+    for (genvar lane = 0; lane < LanesPerSlice; lane++) begin : g_lane
+      assign lane_at_inner[slice][lane] = g_cone[slice].u_puppi_cone.lead_cone_q[lane]
+          && g_cone[slice].u_puppi_cone.lead_dr2_q[lane] == g_cone[slice].u_puppi_cone.inner_q;
+      assign lane_at_outer[slice][lane] = g_cone[slice].u_puppi_cone.lead_cone_q[lane]
+          && g_cone[slice].u_puppi_cone.lead_dr2_q[lane] == g_cone[slice].u_puppi_cone.outer_q;
+    end
+  end
+
+  `GPF_COVER(ConeLaneAtInnerLimit, |lane_at_inner)
+  `GPF_COVER(ConeLaneAtOuterLimit, |lane_at_outer)
+
+  // PUPPI WEIGHTS
+  logic cone_empty;
+  logic alpha_at_median;
+  logic rms_zero;
+  logic ratio_beyond_table;
+
+  assign cone_empty = u_puppi_weight.stage_q[ConeStage+6].valid
+      && u_puppi_weight.empty_q[ConeStage+6];
+  assign alpha_at_median = u_puppi_weight.stage_q[MedianStage-1].valid
+      && !u_puppi_weight.empty_q[ConeStage+6] && u_puppi_weight.excess == '0;
+  assign rms_zero = u_puppi_weight.stage_q[RatioStage-1].valid
+      && u_puppi_weight.above_q[RatioStage-1] && u_puppi_weight.flat;
+  assign ratio_beyond_table = u_puppi_weight.stage_q[RatioStage+1].valid
+      && u_puppi_weight.above_late_q[RatioStage+1] && !u_puppi_weight.full_q[RatioStage+1]
+      && (u_puppi_weight.index_full >> TableIndexW) != '0;
+
+  `GPF_COVER(ConeWithoutPvTrack, cone_empty)
+  `GPF_COVER(AlphaAtMedian, alpha_at_median)
+  `GPF_COVER(RmsZeroAboveMedian, rms_zero)
+  `GPF_COVER(RatioBeyondTable, ratio_beyond_table)
+
+  // ZERO SUPPRESSION
+  pf_cand_t neutral_cand;
+  pf_cand_t charged_cand;
+  logic     neutral_passes_pt;
+
+  assign neutral_cand = u_packer.lim_lane_q[1].cand;
+  assign charged_cand = u_packer.lim_lane_q[0].cand;
+  assign neutral_passes_pt = u_packer.lim_pt_q[1] != '0
+      && u_packer.lim_pt_q[1] >= u_packer.pt_threshold_q[pt_class(
+      neutral_cand.id
+  )];
+
+  logic neutral_cut_by_weight;
+  logic charged_off_vertex;
+  logic charged_below_threshold;
+
+  assign neutral_cut_by_weight = u_packer.lim_lane_q[1].valid && neutral_passes_pt
+      && neutral_cand.weight < u_packer.weight_threshold_q;
+  assign charged_off_vertex = u_packer.lim_lane_q[0].valid && u_packer.chs_enable_q
+      && !charged_cand.pv;
+  assign charged_below_threshold = u_packer.lim_lane_q[0].valid && u_packer.lim_pt_q[0] != '0
+      && u_packer.lim_pt_q[0] < u_packer.pt_threshold_q[pt_class(
+      charged_cand.id
+  )];
+
+  `GPF_COVER(NeutralCutByWeight, neutral_cut_by_weight)
+  `GPF_COVER(ChargedCutOffVertex, charged_off_vertex)
+  `GPF_COVER(CandidateBelowThreshold, charged_below_threshold)
+
+  // TRUNCATION
+  // Keys of one event are distinct, so a key is dropped from the insertion
+  // bank exactly when it ranks below the new last slot of a full bank.
+  localparam int unsigned Last = NumSlots - 1;
+
+  logic [KeyW-1:0]           dropped_max_d;
+  logic                      dropped_seen_d;
+  logic [KeyW-1:0]           dropped_max_q;
+  logic                      dropped_seen_q;
+  logic [     3:0]           drop_valid;
+  logic [     3:0][KeyW-1:0] drop_key;
+
+  assign drop_valid = {
+    u_sorter.live[Last], u_sorter.live[Last-1], u_sorter.hi_valid_q, u_sorter.lo_valid_q
+  };
+  assign drop_key = {
+    u_sorter.key_q[Last], u_sorter.key_q[Last-1], u_sorter.hi_key_q, u_sorter.lo_key_q
+  };
+
+  always_comb begin
+    dropped_max_d  = u_sorter.first_q ? '0 : dropped_max_q;
+    dropped_seen_d = u_sorter.first_q ? 1'b0 : dropped_seen_q;
+    for (int k = 0; k < 4; k++) begin
+      if (drop_valid[k] && u_sorter.bank_valid_d[Last] && drop_key[k] < u_sorter.bank_key_d[Last]
+          && (!dropped_seen_d || drop_key[k] > dropped_max_d)) begin
+        dropped_max_d  = drop_key[k];
+        dropped_seen_d = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_max_q  <= '0;
+      dropped_seen_q <= 1'b0;
+    end else begin
+      dropped_max_q  <= dropped_max_d;
+      dropped_seen_q <= dropped_seen_d;
+    end
+  end
+
+  logic truncation_tie;
+
+  assign truncation_tie = u_sorter.copy_q && u_sorter.valid_q[Last] && dropped_seen_q
+      && dropped_max_q[KeyW-1-:OutPtW] == u_sorter.key_q[Last][KeyW-1-:OutPtW];
+
+  `GPF_COVER(TruncationTieAtCut, truncation_tie)
+
+  // REGISTERS
+  logic counter_saturated;
+  logic counter_increment;
+
+  always_comb begin
+    counter_saturated = 1'b0;
+    counter_increment = 1'b0;
+    for (int n = 0; n < NumLinks; n++) begin
+      for (int c = 0; c < LinkCounters; c++) begin
+        if (u_regs.link_inc[n][c]) counter_increment = 1'b1;
+        if (u_regs.link_inc[n][c] && u_regs.link_count[n][c] == '1) counter_saturated = 1'b1;
+      end
+    end
+    for (int c = 0; c < EventCounters; c++) begin
+      if (u_regs.event_inc[c] != '0) counter_increment = 1'b1;
+      if (u_regs.event_inc[c] != '0
+          && 33'(u_regs.event_count[c]) + 33'(u_regs.event_inc[c]) > 33'hFFFF_FFFF) begin
+        counter_saturated = 1'b1;
+      end
+    end
+  end
+
+  `GPF_COVER(CounterSaturated, counter_saturated && !u_regs.counter_clear)
+  `GPF_COVER(ClearMeetsIncrement, u_regs.counter_clear && counter_increment)
+  `GPF_COVER(CommitInPhaseZeroCycle, commit_take && $rose(commit_pending))
+  `GPF_COVER(CommitWithNothingInFlight, commit_now)
+  logic refused_while_busy;
+  logic unmapped_access;
+
+  assign refused_while_busy = psel_i && penable_i && pwrite_i && pslverr_o && u_regs.guarded
+      && u_regs.busy_q;
+  assign unmapped_access = psel_i && penable_i && pslverr_o && !u_regs.mapped;
+
+  `GPF_COVER(WriteRefusedWhileBusy, refused_while_busy)
+  `GPF_COVER(UnmappedAccess, unmapped_access)
+
+  // COMMITS UNDER TRAFFIC
+  // Active copy of the settings, to see which groups a taken token changes
+  cfg_t active_q;
+  logic take_in_traffic;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= cfg_default();
+    end else if (commit_take || commit_now) begin
+      active_q <= cfg;
+    end
+  end
+
+  assign take_in_traffic = commit_take && u_regs.in_flight_q != '0;
+
+  logic [12:0] group_changed;  // one bit per table or limit group
+
+  assign group_changed = {
+    {cfg.center_eta, cfg.center_phi, cfg.core_eta_half, cfg.core_phi_half, cfg.halo_eta,
+     cfg.halo_phi} != {active_q.center_eta, active_q.center_phi, active_q.core_eta_half,
+     active_q.core_phi_half, active_q.halo_eta, active_q.halo_phi},
+    {cfg.chs_enable, cfg.weight_threshold} != {active_q.chs_enable, active_q.weight_threshold},
+    cfg.pt_threshold != active_q.pt_threshold,
+    cfg.band_edge != active_q.band_edge,
+    cfg.dz_cut != active_q.dz_cut,
+    {cfg.had_dr2_max, cfg.em_dr2_max, cfg.mu_dr2_max} != {active_q.had_dr2_max,
+     active_q.em_dr2_max, active_q.mu_dr2_max},
+    {cfg.ele_quality_min, cfg.ele_ep_tolerance} != {active_q.ele_quality_min,
+     active_q.ele_ep_tolerance},
+    cfg.res_k != active_q.res_k,
+    cfg.had_res != active_q.had_res,
+    cfg.em_res != active_q.em_res,
+    {cfg.rmin_sq, cfg.r0_sq} != {active_q.rmin_sq, active_q.r0_sq},
+    cfg.median != active_q.median,
+    cfg.rms != active_q.rms
+  };
+
+  `GPF_COVER(CommitSwitchesRegion, take_in_traffic && group_changed[12])
+  `GPF_COVER(CommitSwitchesSuppression, take_in_traffic && group_changed[11])
+  `GPF_COVER(CommitSwitchesPtThresholds, take_in_traffic && group_changed[10])
+  `GPF_COVER(CommitSwitchesBandEdges, take_in_traffic && group_changed[9])
+  `GPF_COVER(CommitSwitchesDzCuts, take_in_traffic && group_changed[8])
+  `GPF_COVER(CommitSwitchesLinkLimits, take_in_traffic && group_changed[7])
+  `GPF_COVER(CommitSwitchesElectronTag, take_in_traffic && group_changed[6])
+  `GPF_COVER(CommitSwitchesResolutionScale, take_in_traffic && group_changed[5])
+  `GPF_COVER(CommitSwitchesHadronicResolution, take_in_traffic && group_changed[4])
+  `GPF_COVER(CommitSwitchesEmResolution, take_in_traffic && group_changed[3])
+  `GPF_COVER(CommitSwitchesConeLimits, take_in_traffic && group_changed[2])
+  `GPF_COVER(CommitSwitchesPuppiMedian, take_in_traffic && group_changed[1])
+  `GPF_COVER(CommitSwitchesPuppiRms, take_in_traffic && group_changed[0])
+
+endmodule
+
+bind gpf_top gpf_top_cover u_cover (.*);
