@@ -135,8 +135,8 @@ module gpf_top_cover
   end
 
   `GPF_COVER(LockAcquired, $rose(locked) && !lock_lost_seen_q)
-  `GPF_COVER(LockLostByMisses, lock_lost && u_cadence.miss_last)
-  `GPF_COVER(LockLostByEarlyHeaders, lock_lost && u_cadence.early_last)
+  `GPF_COVER(LockLostByMisses, u_cadence.lose && u_cadence.miss_last)
+  `GPF_COVER(LockLostByEarlyHeaders, u_cadence.lose && u_cadence.early_last)
   `GPF_COVER(LockLostWithEventsInFlight, lock_lost && u_regs.in_flight_q != '0)
   `GPF_COVER(LockRegained, $rose(locked) && lock_lost_seen_q)
   `GPF_COVER(HeadersOnSeveralLinksWhileHunting, !locked && $countones(hdr_valid) > 1)
