@@ -10,13 +10,13 @@ from gpf_model.regs import COUNTER_MAX, CounterBank
 
 from . import checks
 from . import stimulus as st
-from .registers import COUNTERS, REG, region_center
+from .registers import COUNTERS, region_center
 from .traffic import (FIRST_BX, LEAD_IN, address, commit, first_phase0, random_events, rng_for, run_module,
                       set_header_bx, settle, start, wait_not_busy)
 
 VERTEX_Z0 = 40
 OFF_VERTEX_Z0 = VERTEX_Z0 + 200
-NEUTRAL, PHOTON = 0, 1
+NEUTRAL = 0
 
 # PUPPI EDGES
 # With the region centred at eta 400 the core holds band 0 below local eta -56 and band 1 above
