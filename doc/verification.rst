@@ -159,45 +159,286 @@ Top-level test list
 Cover points
 ------------
 
-Each cover point names the test that reaches it. Functional coverage is not yet
-collected by a tool. The coverage target joins CI once every unit is built.
+The top-level cover points sit in ``dv/tests/top/gpf_top_cover.sv``, a module
+bound into ``gpf_top`` and compiled into every top-level build. Each point is
+a ``cover property`` on the top-level ports or on the internal state of one
+unit. A Verilator build with ``--coverage-user`` counts how often each point is
+reached, and ``make coverage`` fails when a point has a count of zero.
+Verilator merges the points of all iterations of a generate loop into one
+count, so the link points are written out link by link and no cover property
+sits in a loop.
+
+Each point names a test that reaches it with the default seed. We checked every
+name below against the counts of a coverage build that ran all top-level tests
+except ``puppi_accuracy``. The tests ``puppi_edges``,
+``crossing_mismatch_each_link``, ``buffer_at_limit``,
+``vertex_and_tag_config_mid_run`` and ``counters_saturate`` in
+``test_top_features.py`` were written for points that no other test reached.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 32 43 25
 
    * - Cover point
+     - Reached when
      - Reached by
-   * - Lock from reset, relock after misses, relock after early headers
-     - ``test_cadence``, ``lock_loss_and_regain``, ``leading_link``
-   * - Header lag 0 and 7 on every link
-     - ``skewed_links``, ``test_link_rx``
-   * - Every receiver flag on every link
-     - ``test_link_rx``, the ``test_top_errors`` tests
-   * - Object exactly on each side of each core and halo boundary
-     - ``test_regionizer``, ``halo_edges``
-   * - Halo across the phi wrap
-     - ``test_regionizer``, ``phi_wrap``
-   * - 0, 1, 46, 47 and 72 sorter inputs, ties at the cut
-     - ``test_sorter``
-   * - Frame dropped at W = 49, written at W = 48
-     - ``test_framer``
-   * - Commit with events in flight, idle commit, write refused while busy
-     - ``test_regs``, ``commit_mid_run``, ``shadow_write_refused_while_busy``
-   * - Counter saturation, clear meeting an increment
-     - ``test_regs``, ``clear_meets_discarded_beat``
-   * - Every suppression reason and id class
-     - ``test_packer``
-   * - Every candidate class emitted
+   * - ``EmittedNeutralHadron``
+     - Neutral hadron (id 0) in a frame slot
      - ``full_physics_1000``
-   * - Link ties, pairs exactly at the limit, a claim at equal dR squared
-     - ``test_had_linker``, ``em_tie``, ``test_model_linking``
-   * - Remainder exactly at the cut, saturated track sum, muon-claimed EM
-       cluster giving a photon
-     - ``test_vertex_arbiter``, ``resolution_cut``, ``muon_and_electron``
-   * - No PV track in the cone, dR squared at both cone limits, largest sum,
-       RMS 0, index 511 and 512, alpha at the median
-     - ``test_puppi``
+   * - ``EmittedPhoton``
+     - Photon (id 1) in a frame slot
+     - ``full_physics_1000``
+   * - ``EmittedNegativeHadron``
+     - h- (id 2) in a frame slot
+     - ``full_physics_1000``
+   * - ``EmittedPositiveHadron``
+     - h+ (id 3) in a frame slot
+     - ``full_physics_1000``
+   * - ``EmittedElectron``
+     - e- (id 4) in a frame slot
+     - ``full_physics_1000``
+   * - ``EmittedPositron``
+     - e+ (id 5) in a frame slot
+     - ``full_physics_1000``
+   * - ``EmittedNegativeMuon``
+     - mu- (id 6) in a frame slot
+     - ``full_physics_1000``
+   * - ``EmittedPositiveMuon``
+     - mu+ (id 7) in a frame slot
+     - ``full_physics_1000``
+   * - ``EmittedSaturatedPt``
+     - Candidate word with pt 16383 on the lane
+     - ``pt_out_of_range``, ``neutral_pt_range``
+   * - ``FrameWithoutCandidates``
+     - Frame header with an emitted count of 0
+     - ``empty_after_full``
+   * - ``FrameWithAllSlots``
+     - Frame header with an emitted count of 46
+     - ``truncation_ties``
+   * - ``FrameFlaggedAfterDrop``
+     - Frame header with the dropped flag
+     - ``long_stalls_drop_frames``
+   * - ``FrameDropped``
+     - Frame dropped at its decision
+     - ``long_stalls_drop_frames``
+   * - ``FrameWrittenWithBufferAtLimit``
+     - Frame written with exactly 48 words waiting
+     - ``buffer_at_limit``
+   * - ``FrameDroppedWithBufferPastLimit``
+     - Frame dropped with 49 words waiting
+     - ``buffer_at_limit``
+   * - ``TrackCrossingMismatch``
+     - ``bx_mismatch`` on the track link
+     - ``crossing_mismatch_each_link``
+   * - ``TrackTruncated``
+     - ``truncated`` on the track link
+     - ``truncated_each_link``
+   * - ``TrackOverlong``
+     - ``overlong`` on the track link
+     - ``overlong_events``
+   * - ``TrackMissing``
+     - ``missing`` on the track link
+     - ``lock_loss_and_regain``
+   * - ``TrackFraming``
+     - ``framing`` on the track link
+     - ``second_header_in_window``
+   * - ``HadronicCrossingMismatch``
+     - ``bx_mismatch`` on the hadronic link
+     - ``crossing_mismatch_each_link``
+   * - ``HadronicTruncated``
+     - ``truncated`` on the hadronic link
+     - ``truncated_each_link``
+   * - ``HadronicOverlong``
+     - ``overlong`` on the hadronic link
+     - ``overlong_events``
+   * - ``HadronicMissing``
+     - ``missing`` on the hadronic link
+     - ``lock_loss_and_regain``
+   * - ``HadronicFraming``
+     - ``framing`` on the hadronic link
+     - ``second_header_in_window``
+   * - ``EmCrossingMismatch``
+     - ``bx_mismatch`` on the EM link
+     - ``crossing_mismatch_each_link``
+   * - ``EmTruncated``
+     - ``truncated`` on the EM link
+     - ``truncated_each_link``
+   * - ``EmOverlong``
+     - ``overlong`` on the EM link
+     - ``overlong_events``
+   * - ``EmMissing``
+     - ``missing`` on the EM link
+     - ``commit_with_missing_header``
+   * - ``EmFraming``
+     - ``framing`` on the EM link
+     - ``second_header_in_window``
+   * - ``MuonCrossingMismatch``
+     - ``bx_mismatch`` on the muon link
+     - ``crossing_mismatch_each_link``
+   * - ``MuonTruncated``
+     - ``truncated`` on the muon link
+     - ``truncated_each_link``
+   * - ``MuonOverlong``
+     - ``overlong`` on the muon link
+     - ``overlong_events``
+   * - ``MuonMissing``
+     - ``missing`` on the muon link
+     - ``muon_truncated_and_missing``
+   * - ``MuonFraming``
+     - ``framing`` on the muon link
+     - ``second_header_in_window``
+   * - ``VertexMissing``
+     - Event without a vertex word
+     - ``muon_truncated_and_missing``
+   * - ``ObjectOutsideRegion``
+     - Object counted in OUTSIDE
+     - ``halo_edges``
+   * - ``LockAcquired``
+     - First lock after reset
+     - every top-level test
+   * - ``LockLostByMisses``
+     - Lock lost on the fourth phase-0 miss
+     - ``lock_loss_and_regain``
+   * - ``LockLostByEarlyHeaders``
+     - Lock lost on the fourth early header
+     - ``leading_link``
+   * - ``LockLostWithEventsInFlight``
+     - Lock lost while events are in flight
+     - ``lock_drop_keeps_events_in_flight``
+   * - ``LockRegained``
+     - Lock found again after a loss
+     - ``lock_loss_and_regain``, ``leading_link``
+   * - ``HeadersOnSeveralLinksWhileHunting``
+     - Headers on two or more links in one hunting cycle
+     - ``full_physics_1000``
+   * - ``PhiWrapAtPlusPi``
+     - Object inside the region after phi - center_phi wrapped down from +pi
+     - ``phi_wrap``
+   * - ``PhiWrapAtMinusPi``
+     - Object inside the region after phi - center_phi wrapped up from -pi
+     - ``phi_wrap``
+   * - ``HaloTrackLinked``
+     - Halo track linked to a hadronic cluster
+     - ``halo_edges``
+   * - ``EmClaimTie``
+     - Two EM clusters claim one track at equal dR squared
+     - ``em_tie``
+   * - ``TrackClaimedByMuonAndElectron``
+     - A track kept by a muon and by an EM cluster that meets the electron tag
+     - ``muon_and_electron``
+   * - ``EpAtLimitInLinkRange``
+     - Track and EM cluster within em_dr2_max with the cluster pt exactly at the E/p limit
+     - ``electron_limits``
+   * - ``QualityAtMinimum``
+     - Core EM cluster with quality exactly ele_quality_min
+     - ``electron_limits``
+   * - ``TrackSumSaturated``
+     - Hadronic track sum reaching 65535
+     - ``neutral_pt_range``
+   * - ``RemainderAtResolutionCut``
+     - Remainder r with r * 16 exactly at the resolution cut
+     - ``resolution_cut``
+   * - ``ConeLaneAtInnerLimit``
+     - PV lane at dR squared equal to max(rmin_sq, 1)
+     - ``puppi_edges``
+   * - ``ConeLaneAtOuterLimit``
+     - PV lane at dR squared equal to r0_sq
+     - ``puppi_edges``
+   * - ``ConeWithoutPvTrack``
+     - Neutral with no PV track in its cone
+     - ``puppi_edges``
+   * - ``AlphaAtMedian``
+     - Alpha exactly at the band's median
+     - ``puppi_edges``
+   * - ``RmsZeroAboveMedian``
+     - Alpha above the median with an RMS of 0
+     - ``puppi_edges``
+   * - ``RatioBeyondTable``
+     - Probability index of 512 or more
+     - ``puppi_edges``
+   * - ``NeutralCutByWeight``
+     - Neutral above its pt threshold cut by weight_threshold
+     - ``puppi_edges``
+   * - ``ChargedCutOffVertex``
+     - Charged candidate cut by CHS
+     - ``full_physics_1000``
+   * - ``CandidateBelowThreshold``
+     - Charged candidate below its class threshold
+     - ``full_occupancy_1000``
+   * - ``TruncationTieAtCut``
+     - Truncated key with the same output pt as the last kept key
+     - ``truncation_ties``
+   * - ``CounterSaturated``
+     - Counter at 0xFFFFFFFF, or pushed past it, by an increment
+     - ``counters_saturate``
+   * - ``ClearMeetsIncrement``
+     - Counter clear in the cycle of an increment
+     - ``clear_meets_discarded_beat``
+   * - ``CommitInPhaseZeroCycle``
+     - COMMIT access in the phase-0 cycle of the event that takes the token
+     - ``commit_mid_run``, ``linking_config_mid_run``
+   * - ``CommitWithNothingInFlight``
+     - Commit applied at once with no event in flight
+     - ``puppi_edges``, ``phi_wrap``
+   * - ``WriteRefusedWhileBusy``
+     - Shadow or COMMIT write refused while COMMIT_BUSY
+     - ``shadow_write_refused_while_busy``
+   * - ``UnmappedAccess``
+     - Access to an unmapped address
+     - ``shadow_write_refused_while_busy``
+   * - ``CommitSwitchesRegion``
+     - Token taken under traffic that changes the region geometry
+     - ``commit_mid_run``
+   * - ``CommitSwitchesSuppression``
+     - Token taken under traffic that changes chs_enable or weight_threshold
+     - ``puppi_commit_mid_run``
+   * - ``CommitSwitchesPtThresholds``
+     - Token taken under traffic that changes a pt threshold
+     - ``commit_mid_run``
+   * - ``CommitSwitchesBandEdges``
+     - Token taken under traffic that changes a band edge
+     - ``vertex_and_tag_config_mid_run``
+   * - ``CommitSwitchesDzCuts``
+     - Token taken under traffic that changes a dz cut
+     - ``vertex_and_tag_config_mid_run``
+   * - ``CommitSwitchesLinkLimits``
+     - Token taken under traffic that changes a dR squared link limit
+     - ``linking_config_mid_run``
+   * - ``CommitSwitchesElectronTag``
+     - Token taken under traffic that changes the electron tag limits
+     - ``vertex_and_tag_config_mid_run``
+   * - ``CommitSwitchesResolutionScale``
+     - Token taken under traffic that changes res_k
+     - ``linking_config_mid_run``
+   * - ``CommitSwitchesHadronicResolution``
+     - Token taken under traffic that changes the hadronic resolution table
+     - ``linking_config_mid_run``
+   * - ``CommitSwitchesEmResolution``
+     - Token taken under traffic that changes the EM resolution table
+     - ``linking_config_mid_run``
+   * - ``CommitSwitchesConeLimits``
+     - Token taken under traffic that changes rmin_sq or r0_sq
+     - ``puppi_commit_mid_run``
+   * - ``CommitSwitchesPuppiMedian``
+     - Token taken under traffic that changes a PUPPI median
+     - ``puppi_commit_mid_run``
+   * - ``CommitSwitchesPuppiRms``
+     - Token taken under traffic that changes a PUPPI RMS
+     - ``puppi_commit_mid_run``
+
+
+We know of these limits of the points:
+
+- Most points read internal registers of a unit by hierarchical name. Renaming
+  one of them breaks every top-level build until the cover module follows.
+- ``EpAtLimitInLinkRange`` marks a track and cluster pair inside the link
+  limit, not the link that the claim step keeps. ``electron_limits`` checks
+  the kept link and its tag against the model.
+- ``QualityAtMinimum`` is taken as the clusters load into the EM linker, before
+  the cluster is known to link.
+- ``TrackSumSaturated`` also counts a sum that reaches 65535 exactly.
+- ``LockAcquired`` and the ``Missing`` points are reached in nearly every test,
+  because every test locks and ends its traffic with missing headers.
 
 Planned work
 ------------
