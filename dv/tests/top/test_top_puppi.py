@@ -1,4 +1,5 @@
 import logging
+import os
 import zlib
 from collections import Counter
 
@@ -16,6 +17,8 @@ from .traffic import FIRST_BX, first_phase0, rng_for, run_module, start
 ACCURACY_NEUTRALS = 10_000
 ACCURACY_EVENTS = 11_000
 ACCURACY_TARGET = 0.99
+RANGE_NEUTRALS = 2_000
+RANGE_EVENTS = 2_300
 TOLERANCE = 2  # 1/256 units
 SURVIVOR_LIMIT = 46
 WEIGHT_ONE = 256
@@ -39,12 +42,44 @@ LOWEST_THRESHOLDS = {
 }
 
 
+# Median and RMS registers over which the accuracy target is claimed, 1/256 units
+MEDIAN_RANGE = (640, 1920)
+RMS_RANGE = (256, 1024)
+MEDIAN_MIDDLE = sum(MEDIAN_RANGE) // 2
+RMS_MIDDLE = sum(RMS_RANGE) // 2
+
+# (median, rms) written to every band
+RANGE_SETTINGS = {
+    "middle": (MEDIAN_MIDDLE, RMS_MIDDLE),
+    "low_median": (MEDIAN_RANGE[0], RMS_MIDDLE),
+    "high_median": (MEDIAN_RANGE[1], RMS_MIDDLE),
+    "small_rms": (MEDIAN_MIDDLE, RMS_RANGE[0]),
+    "large_rms": (MEDIAN_MIDDLE, RMS_RANGE[1]),
+}
+
+# Core from global eta 278 to 622, so the neutrals fall in bands 0, 1 and 2
+RANGE_CENTER_ETA = 450
+
+PROFILE_CENTERS = (0, 460, 630, 900)
+PROFILE_EVENTS = 1_500
+
+
 def suppress(chs_enable, weight_threshold):
     return (chs_enable & 1) | (weight_threshold & 0x1FF) << 16
 
 
 def puppi_r2(rmin_sq, r0_sq):
     return (rmin_sq & 0xFFFF) | (r0_sq & 0xFFFF) << 16
+
+
+def region_center(center_eta, center_phi=0):
+    return (center_eta & 0xFFF) | (center_phi & 0x7FF) << 16
+
+
+def band_settings(median, rms):
+    settings = {f"PUPPI_MEDIAN{band}": median & 0xFFFF for band in range(4)}
+    settings.update({f"PUPPI_RMS{band}": rms for band in range(4)})
+    return settings
 
 
 # CONFIGURATION
@@ -132,9 +167,9 @@ def emitted_neutral_weights(words, event):
 
 # ACCURACY
 
-def evaluate(pairs, log):
+def evaluate(pairs, log, label):
     """Compare every neutral of the written frames with the float64 reference."""
-    compared, from_frame, from_model, misses, unmatched = 0, 0, 0, [], []
+    compared, from_frame, from_model, partial, misses, unmatched = 0, 0, 0, 0, [], []
     for number, (words, event) in enumerate(pairs):
         hardware, stray = emitted_neutral_weights(words, event)
         unmatched += [(number, word) for word in stray]
@@ -152,16 +187,22 @@ def evaluate(pairs, log):
                 weight, source = neutral["weight"], "model"
                 from_model += 1
             compared += 1
+            partial += 0.0 < expected.weight < 1.0
             if not reference.within(weight, expected.weight, TOLERANCE):
-                misses.append((number, event.phase0, index, source, weight, expected.weight * 256, expected.alpha))
+                misses.append((number, event.phase0, index, source, weight, expected.weight * 256, expected.alpha,
+                               neutral["band"]))
 
-    log.info("MEASURE puppi_accuracy neutrals=%d from_frame=%d from_model=%d within=%d misses=%d fraction=%.5f",
-             compared, from_frame, from_model, compared - len(misses), len(misses),
-             (compared - len(misses)) / compared if compared else 0.0)
-    for number, phase0, index, source, weight, expected, alpha in misses:
+    registers = sorted({(event.config["puppi_median"], event.config["puppi_rms"]) for _, event in pairs})
+    bands = Counter(neutral["band"] for _, event in pairs for neutral in event.neutrals)
+    log.info("MEASURE %s median,rms=%s neutrals_per_band=%s", label, registers, dict(sorted(bands.items())))
+    frame_misses = sum(1 for miss in misses if miss[3] == "frame")
+    log.info("MEASURE %s neutrals=%d from_frame=%d from_model=%d partial=%d within=%d misses=%d frame_misses=%d "
+             "fraction=%.5f", label, compared, from_frame, from_model, partial, compared - len(misses), len(misses),
+             frame_misses, (compared - len(misses)) / compared if compared else 0.0)
+    for number, phase0, index, source, weight, expected, alpha, band in misses:
         alpha_text = "none" if alpha is None else f"{alpha:.4f}"
-        log.info("MISS event=%d phase0=%d index=%d source=%s weight=%d float64=%.3f alpha=%s",
-                 number, phase0, index, source, weight, expected, alpha_text)
+        log.info("MISS event=%d phase0=%d index=%d band=%d source=%s weight=%d float64=%.3f alpha=%s",
+                 number, phase0, index, band, source, weight, expected, alpha_text)
     for number, word in unmatched:
         log.error("frame %d: neutral word 0x%016x matches no neutral of the model", number, word)
     return compared, misses, unmatched
@@ -181,33 +222,62 @@ async def finish_collecting(env, min_frames):
         return None, error
 
 
-def check_accuracy(pairs, log):
+def check_accuracy(pairs, log, label="puppi_accuracy", needed=ACCURACY_NEUTRALS):
     truncated = [event.phase0 for _, event in pairs if event.truncated]
-    compared, misses, unmatched = evaluate(pairs, log)
+    compared, misses, unmatched = evaluate(pairs, log, label)
     assert not truncated, f"{len(truncated)} events truncated, first at phase 0 {truncated[0]}"
     assert not unmatched, f"{len(unmatched)} emitted neutral words match no neutral of the model"
-    assert compared >= ACCURACY_NEUTRALS, f"only {compared} neutrals in the run, {ACCURACY_NEUTRALS} needed"
+    assert compared >= needed, f"only {compared} neutrals in the run, {needed} needed"
     fraction = (compared - len(misses)) / compared
     assert fraction >= ACCURACY_TARGET, (f"{len(misses)} of {compared} neutrals beyond {TOLERANCE}/256 "
                                          f"({fraction:.4%} within)")
+
+
+async def accuracy_run(dut, name, rng, events, settings, geometry=None, needed=ACCURACY_NEUTRALS):
+    """Generated physics events through the block, bit-exact against the model, weights against float64."""
+    env, phase0 = await start_configured(dut, name, events + 1, settings)
+    source = generator.Generator("mixed", geometry=geometry)
+    stimulus = physics_events(source, events + 1, rng)
+    env.plan(generator.stream(stimulus, phase0, generator.random_lags(source.rng, len(stimulus))), exact=True)
+    summary, bit_exact_error = await finish_collecting(env, events)
+
+    pairs, problems = written_pairs(env)
+    assert not problems, f"frame split: {problems[0]}"
+    check_accuracy(pairs, env.log, name, needed)
+    if bit_exact_error is not None:
+        raise bit_exact_error
+    check_latency(summary)
 
 
 @cocotb.test()
 async def puppi_accuracy(dut):
     """PUPPI weights against the float64 evaluation of the same formula over generated events."""
     name = "puppi_accuracy"
-    env, phase0 = await start_configured(dut, name, ACCURACY_EVENTS + 1, LOWEST_THRESHOLDS)
-    source = generator.Generator("mixed")
-    events = physics_events(source, ACCURACY_EVENTS + 1, rng_for(name))
-    env.plan(generator.stream(events, phase0, generator.random_lags(source.rng, len(events))), exact=True)
-    summary, bit_exact_error = await finish_collecting(env, ACCURACY_EVENTS)
+    await accuracy_run(dut, name, rng_for(name), ACCURACY_EVENTS, LOWEST_THRESHOLDS)
 
-    pairs, problems = written_pairs(env)
-    assert not problems, f"frame split: {problems[0]}"
-    check_accuracy(pairs, env.log)
-    if bit_exact_error is not None:
-        raise bit_exact_error
-    check_latency(summary)
+
+def range_test(setting):
+    median, rms = RANGE_SETTINGS[setting]
+    name = f"puppi_range_{setting}"
+
+    async def run(dut):
+        settings = dict(LOWEST_THRESHOLDS, REGION_CENTER=region_center(RANGE_CENTER_ETA), **band_settings(median, rms))
+        geometry = dict(generator.DEFAULT_GEOMETRY, center_eta=RANGE_CENTER_ETA)
+
+        # cocotb mixes the test name into its seed, so take the run's own seed to give every setting one stream
+        seed = int(os.environ.get("COCOTB_RANDOM_SEED", "0"))
+        rng = np.random.default_rng([zlib.crc32(b"puppi_range"), seed])
+        await accuracy_run(dut, name, rng, RANGE_EVENTS, settings, geometry, RANGE_NEUTRALS)
+
+    run.__doc__ = f"Accuracy with median {median} and RMS {rms} in every band."
+    return cocotb.test(name=name)(run)
+
+
+puppi_range_middle = range_test("middle")
+puppi_range_low_median = range_test("low_median")
+puppi_range_high_median = range_test("high_median")
+puppi_range_small_rms = range_test("small_rms")
+puppi_range_large_rms = range_test("large_rms")
 
 
 @cocotb.test()
@@ -284,6 +354,7 @@ async def puppi_commit_mid_run(dut):
 
 
 CASES = ["puppi_accuracy", "puppi_full_occupancy", "puppi_commit_mid_run"]
+CASES += [f"puppi_range_{setting}" for setting in RANGE_SETTINGS]
 
 
 @pytest.mark.parametrize("case", CASES)
@@ -312,3 +383,50 @@ def test_model_accuracy():
     pairs = [(event.words, event) for event in result.events if event.words is not None]
     log = logging.getLogger("model_accuracy")
     check_accuracy(pairs, log)
+
+
+def pileup_alphas(center_eta):
+    """Float64 alpha, in 1/256 units and by band, of the pile-up neutrals that have a PV track in their cone."""
+    geometry = dict(generator.DEFAULT_GEOMETRY, center_eta=center_eta)
+    source = generator.Generator("pileup", geometry=geometry)
+    events = [source.pileup(bx) for bx in generator.bx_sequence(FIRST_BX, PROFILE_EVENTS)]
+    lags = generator.random_lags(source.rng, len(events))
+    settings = dict(LOWEST_THRESHOLDS, REGION_CENTER=region_center(center_eta))
+    result = Model().run(offline_trace(events, lags, COMMIT_LEAD, settings))
+
+    alphas = {}
+    for event in result.events:
+        lanes = reference.event_lanes(event.objects["TRK"], event.vertex_z0, event.config)
+        for neutral in event.neutrals:
+            stored, _ = neutral_cluster(event, neutral["index"])
+            placement = stored.placement
+            expected = reference.neutral_reference(placement.local_eta, placement.local_phi,
+                                                   placement.local_eta + center_eta, lanes, event.config)
+            if expected.alpha is not None:
+                alphas.setdefault(neutral["band"], []).append(expected.alpha * WEIGHT_ONE)
+    return alphas
+
+
+def test_pileup_alpha_profile():
+    """The stated median and RMS ranges hold the alpha median and spread of pile-up neutrals in every band."""
+    alphas = {}
+    for center_eta in PROFILE_CENTERS:
+        for band, values in pileup_alphas(center_eta).items():
+            alphas.setdefault(band, []).extend(values)
+
+    log = logging.getLogger("pileup_alpha_profile")
+    outside = []
+    for band in range(4):
+        values = np.array(alphas.get(band, []))
+        assert len(values) >= 150, f"only {len(values)} pile-up neutrals with a PV track in band {band}"
+        median = float(np.median(values))
+        below = values[values <= median]
+        spread = float(values.std())
+        spread_below = float(np.sqrt(np.mean((below - median) ** 2)))
+        log.info("MEASURE pileup_alpha band=%d neutrals=%d median=%.0f std=%.0f rms_below_median=%.0f",
+                 band, len(values), median, spread, spread_below)
+        if not MEDIAN_RANGE[0] < median < MEDIAN_RANGE[1]:
+            outside.append(f"band {band} median {median:.0f}")
+        outside += [f"band {band} spread {value:.0f}" for value in (spread, spread_below)
+                    if not RMS_RANGE[0] < value < RMS_RANGE[1]]
+    assert not outside, f"pile-up alpha outside the stated register range: {outside}"
