@@ -512,6 +512,16 @@ degree of freedom of ``(i / 128)^2``. ``d`` ranges over 17 signed bits,
 The weighted pt of a neutral with remainder ``r`` and weight ``w`` is
 ``(r * w + 128) >> 8``. Its type bits carry ``min(255, w)``.
 
+Accuracy. For at least 99% of neutrals the weight is within 2/256 of a
+float64 evaluation of the same formula, from the cone sum through ``ln`` and
+``erf``. The target holds while every ``PUPPI_MEDIAN[b]`` lies between 640 and
+1920 and every ``PUPPI_RMS[b]`` between 256 and 1024, both in 1/256 units.
+The range is centred on the alpha of pile-up neutrals in the generated
+events, whose median is about 1200 and whose spread is about 600 to 750 in
+every band (``make test``, ``test_pileup_alpha_profile``). The median range
+spans about one spread either side of that median, and the RMS range runs
+from less than half the spread to more than its full value.
+
 Output candidate word
 ---------------------
 
