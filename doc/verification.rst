@@ -492,10 +492,26 @@ suite.
        linkers, the arbiter and the PUPPI units were drawn from data lines
        only. Half and half needs 34 rows, above the 30 of the requirements.
    * - Accuracy at a small RMS
-     - The accuracy target is met at the reset PUPPI registers (``puppi_accuracy``).
-       Alpha has a step of 1/256, and divided by a small RMS it moves the
-       weight by more: on random cones, 4 in 20,000 neutrals miss 2/256 at an
-       RMS of 64 (0.25), 21 at 32 and 26 at 16.
+     - The accuracy target is claimed over the median and RMS ranges of the
+       specification. It is met at the reset PUPPI registers
+       (``puppi_accuracy``) and at the middle and the four edges of the range
+       (``puppi_range_*``), where none of the 2,449 neutrals of each run
+       misses 2/256 (``make test``). Below the range, alpha has a step of
+       1/256, and divided by a small RMS it moves the weight by more: on
+       random cones, 4 in 20,000 neutrals miss 2/256 at an RMS of 64 (0.25),
+       21 at 32 and 26 at 16. At such an RMS few neutrals have a weight
+       between 0 and 1, so the share over all neutrals says little there.
+   * - Accuracy of neutrals missing from frames
+     - A neutral whose weighted pt rounds to 0, which includes every neutral
+       of weight 0, never reaches a frame. The accuracy runs then compare the
+       model's weight with float64 instead of the design's. This applies to
+       24% to 36% of the neutrals in the range runs, the most at the highest
+       median.
+   * - Bands in the accuracy runs
+     - The range runs write one median and one RMS to all four bands and
+       place the region so that neutrals fall in bands 0, 1 and 2. They do
+       not exercise band 3, and a band that read another band's registers
+       would pass them.
    * - PUPPI cone slice above the cell budget
      - Each ``gpf_puppi_cone`` slice synthesizes to about 34,800 cells against
        the plan's 30,000. The eight 512-entry reciprocal lookups take about
