@@ -155,6 +155,21 @@ Top-level test list
    * - ``puppi_commit_mid_run``
      - ``weight_threshold``, a band's median and RMS, ``rmin_sq`` and
        ``r0_sq`` committed under traffic, bit-exact on the token's event
+   * - ``puppi_edges``
+     - Cones with no PV track, dR squared exactly at ``rmin_sq`` and at
+       ``r0_sq``, an RMS of 0, a ratio past the table, alpha at the median
+       and a neutral cut by ``weight_threshold``
+   * - ``crossing_mismatch_each_link``
+     - A wrong crossing number on each link in turn, flags and counters
+   * - ``buffer_at_limit``
+     - Backpressure that leaves exactly 48 words waiting at a frame decision
+       (written) and 49 (dropped)
+   * - ``vertex_and_tag_config_mid_run``
+     - dz cuts and the EM tag settings committed under traffic, bit-exact on
+       the token's event
+   * - ``counters_saturate``
+     - Three counters preloaded near the 32-bit limit, then driven past it by
+       traffic, every read against the model's saturation rule
 
 Cover points
 ------------
