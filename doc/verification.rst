@@ -150,6 +150,14 @@ Top-level test list
    * - ``puppi_accuracy``
      - The accuracy target over at least 10,000 neutrals, thresholds at their
        lowest, at most 46 survivors per event, every miss printed
+   * - ``puppi_range_middle``, ``puppi_range_low_median``,
+       ``puppi_range_high_median``, ``puppi_range_small_rms``,
+       ``puppi_range_large_rms``
+     - The accuracy target at the middle and the edges of the stated median
+       and RMS range, each over at least 2,000 neutrals, every miss printed
+   * - ``test_pileup_alpha_profile``
+     - The pile-up alpha of the generated events per band lies inside the
+       stated register range (model only)
    * - ``puppi_full_occupancy``
      - 1,000 full events with partially weighted neutrals, bit-exact
    * - ``puppi_commit_mid_run``
