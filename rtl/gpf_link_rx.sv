@@ -236,25 +236,157 @@ module gpf_link_rx
 
   assign flags_o = flags_q;
 
+  // CHECKS
+  `GPF_CHECK_RESET(check_rst_n)
+
+`ifndef SYNTHESIS
+  // Receiver rules restated on the stage-B beat
+  logic                 rule_first_header;
+  logic                 rule_closing;
+  logic                 rule_open;
+  logic                 rule_in_range;
+  logic [AnnounceW-1:0] rule_announced;
+  logic [          2:0] beat_classes;
+
+  assign rule_first_header = header && window_i && !(have_header_q && !evt_start_i);
+  assign rule_closing = open_q && close_i && (close_parity_i == open_parity_q);
+  assign rule_open = open_q && !rule_closing && !header;
+  assign rule_announced = AnnounceW'(count_q) + AnnounceW'(HasVertex);
+  assign rule_in_range = (AnnounceW'(beat_q) < rule_announced) &&
+                         (AnnounceW'(beat_q) < AnnounceW'(Capacity + HasVertex));
+  assign beat_classes = 3'(accept) + 3'(refuse) + 3'(kept) + 3'(extra) + 3'(object && !open_live);
+
+  // Rules of the previous cycle. They are registered here rather than taken with $past,
+  // because in simulation $past of these expressions saw the cadence strobes after the edge.
+  logic       kept_rule_q;
+  logic       header_rule_q;
+  logic       discard_rule_q;
+  logic       overflow_rule_q;
+
+  // Headers delivered per parity, and the vertex due after each
+  logic       accept_parity_q;
+  logic [1:0] delivered_q;
+  logic       vertex_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_rule_q     <= 1'b0;
+      header_rule_q   <= 1'b0;
+      discard_rule_q  <= 1'b0;
+      overflow_rule_q <= 1'b0;
+      accept_parity_q <= 1'b0;
+      delivered_q     <= '0;
+      vertex_due_q    <= 1'b0;
+    end else begin
+      kept_rule_q     <= object && rule_open && rule_in_range;
+      header_rule_q   <= rule_first_header;
+      discard_rule_q  <= (header && !rule_first_header) || (object && !rule_open);
+      overflow_rule_q <= object && rule_open && !rule_in_range;
+      accept_parity_q <= evt_ctx_i.parity;
+      for (int parity = 0; parity < 2; parity++) begin
+        if (hdr_accept_o && accept_parity_q == 1'(parity)) begin
+          delivered_q[parity] <= 1'b1;
+        end else if (evt_start_i && evt_ctx_i.parity == 1'(parity)) begin
+          delivered_q[parity] <= 1'b0;
+        end
+      end
+      if (hdr_accept_o) vertex_due_q <= 1'b1;
+      else if (obj_valid_o) vertex_due_q <= 1'b0;
+    end
+  end
+
+  // Each flag holds until its parity restarts and is set exactly by its rule.
+  link_flags_t [1:0] rule_rise;
+
+  for (genvar parity = 0; parity < 2; parity++) begin : g_flag_rules
+    logic        latest;
+    logic        owner;
+    logic        clear;
+    link_flags_t held;
+    link_flags_t rule;
+    link_flags_t expected_q;
+
+    assign latest = evt_ctx_i.parity == 1'(parity);
+    assign owner = open_parity_q == 1'(parity);
+    assign clear = evt_start_i && latest;
+    assign held = clear ? '0 : flags_o[parity];
+
+    assign rule.bx_mismatch = latest && rule_first_header && (header_word.bx != evt_ctx_i.bx);
+    assign rule.truncated = (owner && (rule_closing || (open_q && header) ||
+                                       (object && rule_open && stage_b_last_q &&
+                                        (AnnounceW'(beat_q) + 1'b1 < rule_announced)))) ||
+                            (latest && rule_first_header && stage_b_last_q &&
+                             (AnnounceW'(header_word.count) + AnnounceW'(HasVertex) != '0));
+    assign rule.overlong = owner && object && rule_open && !rule_in_range;
+    assign rule.missing = latest && window_end_i && !have_header_q;
+    assign rule.framing = latest && header && !rule_first_header && (window_i || late_i);
+
+    assign rule_rise[parity] = rule & ~held;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) expected_q <= '0;
+      else expected_q <= held | rule;
+    end
+
+    `GPF_ASSERT(FlagRule, flags_o[parity] == expected_q, clk_i, check_rst_n)
+  end
+
+  // Flag counts, once per event, a second truncation of one cycle one cycle later
+  link_flags_t       counted;
+  link_flags_t       counted_q;
+  logic        [1:0] truncations;
+  logic              truncation_owed_q;
+
+  assign counted = {
+    cnt_o.framing, cnt_o.missing, cnt_o.overlong, cnt_o.truncated, cnt_o.bx_mismatch
+  };
+  assign truncations = 2'(rule_rise[0].truncated) + 2'(rule_rise[1].truncated) +
+                       2'(truncation_owed_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_q         <= '0;
+      truncation_owed_q <= 1'b0;
+    end else begin
+      counted_q           <= rule_rise[0] | rule_rise[1];
+      counted_q.truncated <= truncations != '0;
+      truncation_owed_q   <= truncations > 2'd1;
+    end
+  end
+
+  `GPF_ASSERT(FlagCounted, counted == counted_q, clk_i, check_rst_n)
+  `GPF_ASSERT(TruncationsOwed, truncations < 2'd3)
+  `GPF_ASSERT(BeatCounted, {cnt_o.discarded, cnt_o.overflow} == {discard_rule_q, overflow_rule_q},
+              clk_i, check_rst_n)
+`endif
+
   // ASSERTIONS
   `GPF_ASSERT_INIT(CapacityFits, Capacity > 0 && Capacity < (1 << HeaderCountW))
-  `GPF_ASSERT(TreadyLowInReset, !rst_ni |=> !tready_o, clk_i, 1'b1)
-  `GPF_ASSERT(TreadyHighAfterReset, $past(rst_ni) |-> tready_o)
-  `GPF_ASSERT(BeatOneClass, stage_b_valid_q |-> $onehot({accept, refuse, kept, extra,
-                                                         object && !open_live}))
+  `GPF_ASSERT(TreadyLowInReset, rst_ni || !gpf_reset_seen || !tready_o, clk_i, 1'b1)
+  `GPF_ASSERT(TreadyAfterReset, tready_o == $past(rst_ni), clk_i, check_rst_n)
+  `GPF_ASSERT(TreadyHeld, !$past(tready_o) || tready_o, clk_i, check_rst_n)
+  `GPF_ASSERT(BeatOneClass, !stage_b_valid_q || beat_classes == 3'd1)
   `GPF_ASSERT(StrobesExclusive, !(window_i && late_i))
-  `GPF_ASSERT(OpenBeforeClose, open_q |-> beat_q < HeaderCountW'(CloseCycle))
+  `GPF_ASSERT(OpenBeforeClose, !open_q || beat_q < HeaderCountW'(CloseCycle))
   `GPF_ASSERT(TruncatedHeldOnce,
-              truncated_held_q |-> !(flags_fresh[1].truncated && flags_fresh[0].truncated))
+              !truncated_held_q || !(flags_fresh[1].truncated && flags_fresh[0].truncated))
+  `GPF_ASSERT(KeptRule, obj_valid_o == kept_rule_q, clk_i, check_rst_n)
+  `GPF_ASSERT(HeaderRule, hdr_accept_o == header_rule_q, clk_i, check_rst_n)
+  `GPF_ASSERT(ObjectAfterHeader, !obj_valid_o || delivered_q[obj_parity_o])
+  `GPF_ASSERT(VertexFirst, !obj_valid_o || obj_vertex_o == (HasVertex && vertex_due_q))
   if (HasVertex) begin : g_vertex_check
-    `GPF_ASSERT(VertexKept, obj_vertex_o |-> obj_valid_o)
+    `GPF_ASSERT(VertexKept, !obj_vertex_o || obj_valid_o)
   end else begin : g_no_vertex_check
     `GPF_ASSERT(NoVertex, !obj_vertex_o)
   end
   `GPF_ASSERT(ObjectOrHeader, !(obj_valid_o && hdr_accept_o))
   `GPF_ASSERT(DiscardOrOverflow, !(cnt_o.discarded && cnt_o.overflow))
-  `GPF_ASSERT(FramingCounted, cnt_o.framing |-> flags_o[0].framing || flags_o[1].framing)
-  `GPF_ASSERT(MissingCounted, cnt_o.missing |-> flags_o[0].missing || flags_o[1].missing)
+  `GPF_ASSERT(FramingCounted, !cnt_o.framing || flags_o[0].framing || flags_o[1].framing)
+  `GPF_ASSERT(MissingCounted, !cnt_o.missing || flags_o[0].missing || flags_o[1].missing)
+
+`ifndef FORMAL
+  // The formal tools do not take $isunknown.
   `GPF_ASSERT_KNOWN(OutputsKnown, {obj_valid_o, hdr_accept_o, flags_o, cnt_o, tready_o})
+`endif
 
 endmodule
