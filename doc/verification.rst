@@ -544,6 +544,13 @@ suite.
        time 0 with ``rst_ni`` high. The linkers guard their checks with
        ``GPF_CHECK_RESET``, and the other units rely on their testbenches
        holding reset first.
+   * - ``$past`` in Verilator
+     - In the front testbench, ``$past`` of a combinational expression of the
+       cadence strobes (the missing rule at event cycle 8) read 0 while a
+       register clocked by the same edge had taken 1. The receiver's rule
+       checks therefore compare against registered copies. The other units'
+       assertions that take ``$past`` of combinational expressions were not
+       reviewed for this.
    * - Hold margin before clock tree
      - The hold slack at the fast corner is +1.3 ps on the synthesized netlist
        with an ideal clock, and 0.0 ps on the input ports that feed register-file
