@@ -5,52 +5,57 @@ module gpf_track_claim
   import gpf_pkg::*;
 #(
     parameter int unsigned NumObjects = NumMu,
-    parameter int unsigned DoneDelay  = LinkFinalCycle - TrackStreamCycle,  // cycles from slot 0 to done_o
+    parameter int unsigned NumTrackSlots = NumTracks,
+    parameter int unsigned TrackW = $clog2(NumTrackSlots),
+    parameter int unsigned PositionW = LocalW,
+    parameter int unsigned LimitW = Dr2W,  // even
+    parameter int unsigned EventCycles = CadenceCycles,  // least slot 0 to slot 0 spacing
+    parameter int unsigned DoneDelay = LinkFinalCycle - TrackStreamCycle,  // cycles from slot 0 to done_o
     parameter bit TagWindow = 1'b0  // tag pairs by the value window
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  slot_t                                trk_slot_i,
-    input  logic                                 trk_valid_i,
-    input  logic  [    LocalW-1:0]               trk_eta_i,
-    input  logic  [    LocalW-1:0]               trk_phi_i,
-    input  logic  [       PtW-1:0]               tag_low_i,    // object values that tag the pair
-    input  logic  [       PtW-1:0]               tag_high_i,
-    input  logic  [NumObjects-1:0]               obj_valid_i,
-    input  logic  [NumObjects-1:0][  LocalW-1:0] obj_eta_i,
-    input  logic  [NumObjects-1:0][  LocalW-1:0] obj_phi_i,
-    input  logic  [NumObjects-1:0][     PtW-1:0] obj_value_i,
-    input  logic  [NumObjects-1:0]               obj_tag_i,    // object can be tagged
-    input  logic  [      Dr2W-1:0]               dr2_max_i,
-    output logic                                 done_o,
-    output logic  [NumObjects-1:0]               linked_o,
-    output logic  [NumObjects-1:0][TrkSlotW-1:0] track_o,
-    output logic  [NumObjects-1:0]               tag_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  slot_t                                 trk_slot_i,
+    input  logic                                  trk_valid_i,
+    input  logic  [ PositionW-1:0]                trk_eta_i,
+    input  logic  [ PositionW-1:0]                trk_phi_i,
+    input  logic  [       PtW-1:0]                tag_low_i,    // object values that tag the pair
+    input  logic  [       PtW-1:0]                tag_high_i,
+    input  logic  [NumObjects-1:0]                obj_valid_i,
+    input  logic  [NumObjects-1:0][PositionW-1:0] obj_eta_i,
+    input  logic  [NumObjects-1:0][PositionW-1:0] obj_phi_i,
+    input  logic  [NumObjects-1:0][      PtW-1:0] obj_value_i,
+    input  logic  [NumObjects-1:0]                obj_tag_i,    // object can be tagged
+    input  logic  [    LimitW-1:0]                dr2_max_i,
+    output logic                                  done_o,
+    output logic  [NumObjects-1:0]                linked_o,
+    output logic  [NumObjects-1:0][   TrackW-1:0] track_o,
+    output logic  [NumObjects-1:0]                tag_o
 );
 
-  localparam int unsigned DiffW = LocalW + 1;
-  localparam int unsigned OffsetW = Dr2W / 2;
+  localparam int unsigned DiffW = PositionW + 1;
+  localparam int unsigned OffsetW = LimitW / 2;
   localparam int unsigned SquareW = 2 * OffsetW;
-  localparam int unsigned SumW = Dr2W + 1;
+  localparam int unsigned SumW = LimitW + 1;
 
   // Broadcast, difference and square stages, the best-track update and the
   // claim compare lie between the last slot and the result load.
-  localparam int unsigned ResultCycle = NumTracks - 1 + 5;
+  localparam int unsigned ResultCycle = NumTrackSlots - 1 + 5;
   localparam int unsigned HoldCycles = DoneDelay - ResultCycle - 2;
   localparam int unsigned HoldW = $clog2(HoldCycles + 1);
 
   typedef struct packed {
-    logic                active;
-    logic                first;
-    logic                last;
-    logic [TrkSlotW-1:0] slot;
+    logic              active;
+    logic              first;
+    logic              last;
+    logic [TrackW-1:0] slot;
   } step_t;
 
   // OBJECTS
   logic trk_first;
   logic [NumObjects-1:0] obj_valid_q;
-  logic [NumObjects-1:0][LocalW-1:0] obj_eta_q;
-  logic [NumObjects-1:0][LocalW-1:0] obj_phi_q;
+  logic [NumObjects-1:0][PositionW-1:0] obj_eta_q;
+  logic [NumObjects-1:0][PositionW-1:0] obj_phi_q;
   logic [NumObjects-1:0][PtW-1:0] obj_value_q;
   logic [NumObjects-1:0] obj_tag_q;
 
@@ -75,8 +80,8 @@ module gpf_track_claim
   // TRACK BROADCAST
   step_t broadcast_step_q;
   logic broadcast_valid_q;
-  logic [LocalW-1:0] broadcast_eta_q;
-  logic [LocalW-1:0] broadcast_phi_q;
+  logic [PositionW-1:0] broadcast_eta_q;
+  logic [PositionW-1:0] broadcast_phi_q;
   logic [PtW-1:0] broadcast_low_q;
   logic [PtW-1:0] broadcast_high_q;
 
@@ -92,7 +97,7 @@ module gpf_track_claim
       broadcast_step_q.active <= trk_slot_i.active;
       broadcast_step_q.first  <= trk_slot_i.first;
       broadcast_step_q.last   <= trk_slot_i.last;
-      broadcast_step_q.slot   <= trk_slot_i.slot[TrkSlotW-1:0];
+      broadcast_step_q.slot   <= trk_slot_i.slot[TrackW-1:0];
       broadcast_valid_q       <= trk_slot_i.active & trk_valid_i;
       broadcast_eta_q         <= trk_eta_i;
       broadcast_phi_q         <= trk_phi_i;
@@ -102,7 +107,7 @@ module gpf_track_claim
   end
 
   // DIFFERENCES
-  // A difference of 2^OffsetW or more squares past every Dr2W-bit limit, so
+  // A difference of 2^OffsetW or more squares past every LimitW-bit limit, so
   // only the low OffsetW bits are squared and a flag drops the pair.
   logic [NumObjects-1:0][DiffW-1:0] eta_diff;
   logic [NumObjects-1:0][DiffW-1:0] phi_diff;
@@ -183,8 +188,8 @@ module gpf_track_claim
   logic [NumObjects-1:0] nearer;
   logic [NumObjects-1:0] best_linked_q;
   logic [NumObjects-1:0] best_inside_q;
-  logic [NumObjects-1:0][Dr2W-1:0] best_dr2_q;
-  logic [NumObjects-1:0][TrkSlotW-1:0] best_slot_q;
+  logic [NumObjects-1:0][LimitW-1:0] best_dr2_q;
+  logic [NumObjects-1:0][TrackW-1:0] best_slot_q;
 
   always_comb begin
     for (int i = 0; i < NumObjects; i++) begin
@@ -204,7 +209,7 @@ module gpf_track_claim
         if (square_step_q.first || (meet[i] && nearer[i])) begin
           best_linked_q[i] <= meet[i];
           best_inside_q[i] <= square_inside_q[i];
-          best_dr2_q[i]    <= square_dr2_q[i][Dr2W-1:0];
+          best_dr2_q[i]    <= square_dr2_q[i][LimitW-1:0];
           best_slot_q[i]   <= square_step_q.slot;
         end
       end
@@ -244,7 +249,7 @@ module gpf_track_claim
   logic [NumObjects-1:0] keep;
   logic [NumObjects-1:0] result_linked_q;
   logic [NumObjects-1:0] result_tag_q;
-  logic [NumObjects-1:0][TrkSlotW-1:0] result_track_q;
+  logic [NumObjects-1:0][TrackW-1:0] result_track_q;
 
   always_comb begin
     for (int i = 0; i < NumObjects; i++) begin
@@ -311,9 +316,10 @@ module gpf_track_claim
 `ifndef SYNTHESIS
   `GPF_CHECK_RESET(check_rst_n)
   logic [DoneDelay-1:0] first_line_q;  // slot 0 seen n + 1 cycles ago
-  logic [NumTracks-1:0] stored_q;  // slots of the event that hold a track
+  logic [NumTrackSlots-1:0] stored_q;  // slots of the event that hold a track
   logic [NumObjects-1:0] keep_stored;
   logic shared_track;
+  logic [NumObjects-1:0] unlinked_zero;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -328,31 +334,115 @@ module gpf_track_claim
   always_comb begin
     shared_track = 1'b0;
     for (int i = 0; i < NumObjects; i++) begin
-      keep_stored[i] = !keep[i] || stored_q[best_slot_q[i]];
+      keep_stored[i]   = !keep[i] || stored_q[best_slot_q[i]];
+      unlinked_zero[i] = linked_o[i] || track_o[i] == '0;
       for (int j = i + 1; j < NumObjects; j++) begin
         if (linked_o[i] && linked_o[j] && track_o[i] == track_o[j]) shared_track = 1'b1;
+      end
+    end
+  end
+
+  // Best track against the step before
+  logic step_active_q;
+  logic step_first_q;
+  logic [TrackW-1:0] step_slot_q;
+  logic [NumObjects-1:0] step_met_q;
+  logic [NumObjects-1:0][SumW-1:0] step_dr2_q;
+  logic [NumObjects-1:0] prior_linked_q;
+  logic [NumObjects-1:0][LimitW-1:0] prior_dr2_q;
+  logic [NumObjects-1:0][TrackW-1:0] prior_slot_q;
+  logic [NumObjects-1:0] took_step;
+  logic [NumObjects-1:0] held_prior;
+  logic [NumObjects-1:0] best_from_step;
+  logic [NumObjects-1:0] best_covers_step;
+  logic [NumObjects-1:0] best_no_worse;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_active_q  <= 1'b0;
+      step_first_q   <= 1'b0;
+      step_slot_q    <= '0;
+      step_met_q     <= '0;
+      step_dr2_q     <= '0;
+      prior_linked_q <= '0;
+      prior_dr2_q    <= '0;
+      prior_slot_q   <= '0;
+    end else begin
+      step_active_q  <= square_step_q.active;
+      step_first_q   <= square_step_q.first;
+      step_slot_q    <= square_step_q.slot;
+      step_met_q     <= meet;
+      step_dr2_q     <= square_dr2_q;
+      prior_linked_q <= best_linked_q;
+      prior_dr2_q    <= best_dr2_q;
+      prior_slot_q   <= best_slot_q;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NumObjects; i++) begin
+      took_step[i] = best_linked_q[i] == step_met_q[i] && best_slot_q[i] == step_slot_q
+          && (!step_met_q[i] || SumW'(best_dr2_q[i]) == step_dr2_q[i]);
+      held_prior[i] = best_linked_q[i] == prior_linked_q[i] && best_slot_q[i] == prior_slot_q[i]
+          && best_dr2_q[i] == prior_dr2_q[i];
+      if (step_first_q) best_from_step[i] = took_step[i];
+      else best_from_step[i] = held_prior[i] || (took_step[i] && step_met_q[i]);
+      best_covers_step[i] = !step_met_q[i] || (best_linked_q[i]
+          && (SumW'(best_dr2_q[i]) < step_dr2_q[i]
+          || (SumW'(best_dr2_q[i]) == step_dr2_q[i] && best_slot_q[i] <= step_slot_q)));
+      best_no_worse[i] = !prior_linked_q[i] || (best_linked_q[i]
+          && (best_dr2_q[i] < prior_dr2_q[i]
+          || (best_dr2_q[i] == prior_dr2_q[i] && best_slot_q[i] == prior_slot_q[i])));
+    end
+  end
+
+  // Claim rule restated per object
+  logic [NumObjects-1:0] claim_lost;  // a nearer object, or an equal lower one, holds the track
+
+  always_comb begin
+    claim_lost = '0;
+    for (int i = 0; i < NumObjects; i++) begin
+      for (int j = 0; j < NumObjects; j++) begin
+        if (j != i && best_linked_q[j] && best_slot_q[j] == best_slot_q[i]
+            && (best_dr2_q[j] < best_dr2_q[i] || (best_dr2_q[j] == best_dr2_q[i] && j < i))) begin
+          claim_lost[i] = 1'b1;
+        end
       end
     end
   end
 `endif
 
   `GPF_ASSERT_INIT(DoneAfterResult, DoneDelay >= ResultCycle + 2)
-  `GPF_ASSERT_INIT(DoneBeforeNextResult, DoneDelay <= ResultCycle + CadenceCycles)
+  `GPF_ASSERT_INIT(DoneBeforeNextResult, DoneDelay <= ResultCycle + EventCycles)
   `GPF_ASSERT_INIT(LimitFitsSquares, SumW > SquareW)
+  `GPF_ASSERT_INIT(LimitEven, SquareW == LimitW)
+  `GPF_ASSERT_INIT(OffsetInDifference, DiffW > OffsetW)
+  `GPF_ASSERT_INIT(TrackFitsSlot, TrackW <= SlotW && NumTrackSlots <= 2 ** TrackW)
+  `GPF_ASSERT_INIT(HoldAtLeastOne, HoldCycles >= 1)
+  `GPF_ASSERT_INIT(ReloadAfterResult, EventCycles >= ResultCycle && EventCycles <= DoneDelay + 1)
 
-  `GPF_ASSERT_STREAM(Trk, trk_slot_i, NumTracks - 1, clk_i, check_rst_n)
-  `GPF_ASSERT(EventsApart, trk_first |-> first_line_q[CadenceCycles-2:0] == '0, clk_i,
-              check_rst_n)
-  `GPF_ASSERT(
-      ResultBeforeReload,
-      result_load_q |-> !(broadcast_step_q.active || diff_step_q.active || square_step_q.active),
-      clk_i, check_rst_n)
-  `GPF_ASSERT(KeptTrackStored, result_load_q |-> keep_stored == '1, clk_i, check_rst_n)
-  `GPF_ASSERT(OneObjectPerTrack, !shared_track, clk_i, check_rst_n)
-  `GPF_ASSERT(TagOnlyLinked, (tag_o & ~linked_o) == '0, clk_i, check_rst_n)
-  `GPF_ASSERT(DoneAfterFirst, done_o == first_line_q[DoneDelay-1], clk_i, check_rst_n)
-  `GPF_ASSERT(TimerFree, result_load_q |-> !armed_q, clk_i, check_rst_n)
+  // The stream macro and the known checks are out of reach of the formal reader
+`ifndef FORMAL
+  `GPF_ASSERT_STREAM(Trk, trk_slot_i, NumTrackSlots - 1, clk_i, check_rst_n)
   `GPF_ASSERT_KNOWN(DoneKnown, done_o, clk_i, check_rst_n)
   `GPF_ASSERT_KNOWN(LinksKnown, {linked_o, track_o, tag_o}, clk_i, check_rst_n)
+`endif
+  `GPF_ASSERT(EventsApart, !trk_first || first_line_q[EventCycles-2:0] == '0, clk_i, check_rst_n)
+  `GPF_ASSERT(
+      ResultBeforeReload,
+      !result_load_q || !(broadcast_step_q.active || diff_step_q.active || square_step_q.active),
+      clk_i, check_rst_n)
+  `GPF_ASSERT(BestFromStep, !step_active_q || best_from_step == '1, clk_i, check_rst_n)
+  `GPF_ASSERT(BestCoversStep, !step_active_q || best_covers_step == '1, clk_i, check_rst_n)
+  `GPF_ASSERT(BestNoWorse, !step_active_q || step_first_q || best_no_worse == '1, clk_i,
+              check_rst_n)
+  `GPF_ASSERT(KeepUnlessBeaten, !result_load_q || keep == (best_linked_q & ~claim_lost), clk_i,
+              check_rst_n)
+  `GPF_ASSERT(KeptTrackStored, !result_load_q || keep_stored == '1, clk_i, check_rst_n)
+  `GPF_ASSERT(OneObjectPerTrack, !shared_track, clk_i, check_rst_n)
+  `GPF_ASSERT(UnlinkedTrackZero, unlinked_zero == '1, clk_i, check_rst_n)
+  `GPF_ASSERT(TagOnlyLinked, (tag_o & ~linked_o) == '0, clk_i, check_rst_n)
+  `GPF_ASSERT(DoneAfterFirst, done_o == first_line_q[DoneDelay-1], clk_i, check_rst_n)
+  `GPF_ASSERT(TimerFree, !result_load_q || !armed_q, clk_i, check_rst_n)
 
 endmodule
