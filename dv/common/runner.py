@@ -11,6 +11,8 @@ from cocotb_tools.check_results import get_results
 
 REPO = Path(__file__).resolve().parents[2]
 BUILD_ROOT = Path(os.environ.get("GPF_BUILD_DIR", REPO / "build")).resolve()
+COVERAGE = os.environ.get("GPF_COVERAGE", "0") == "1"
+COVERAGE_ROOT = BUILD_ROOT / "coverage"
 DEFAULT_SEED = 1
 BUILD_JOBS = 2
 CLOCK_PERIOD_PS = 3125
@@ -63,6 +65,21 @@ def _run_name():
     return re.sub(r"[^\w.-]+", "_", f"{Path(path).stem}.{test}" if test else path)
 
 
+def _coverage_file(name):
+    """A data file of its own for every simulation run, kept when a test runs several models."""
+    folder = COVERAGE_ROOT / "dat"
+    folder.mkdir(parents=True, exist_ok=True)
+    stem = _run_name() + "." + re.sub(r"[^\w.-]+", "_", name)
+    for count in range(1000):
+        path = folder / (f"{stem}.dat" if count == 0 else f"{stem}.{count}.dat")
+        try:
+            path.touch(exist_ok=False)
+            return path
+        except FileExistsError:
+            continue
+    raise FileExistsError(f"no free coverage file name for {stem} in {folder}")
+
+
 def run_cocotb(
     name: str,
     toplevel: str,
@@ -107,7 +124,11 @@ def run_cocotb(
         args += ["--timing"]
     args += list(build_args)
 
+    # Coverage models build apart from the normal ones and never share a build with them
     build_dir = BUILD_ROOT / name
+    if COVERAGE:
+        args += ["--coverage-line", "--coverage-user"]
+        build_dir = COVERAGE_ROOT / "models" / name
     build_dir.mkdir(parents=True, exist_ok=True)
     sim = cocotb_tools.runner.get_runner("verilator")
 
@@ -131,6 +152,8 @@ def run_cocotb(
     if random_init:
         run_plusargs += ["+verilator+rand+reset+2"]
     run_plusargs += list(plusargs)
+    if COVERAGE:
+        run_plusargs += [f"+verilator+coverage+file+{_coverage_file(name)}"]
 
     # The cocotb runner exits on a failed test and raises on a stopped simulator
     try:
