@@ -97,7 +97,7 @@ run yet. The last run gave 307,838 cells for the instance:
 The test command, as CI runs it:
 
 ```
-make lint test elab mutants formal
+make lint coverage elab mutants formal
 ```
 
 | Target | What it does |
