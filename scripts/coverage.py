@@ -102,6 +102,7 @@ def parse(path):
     return points
 
 
+# The merged file is for verilator_coverage --annotate, the figures come from the run files
 def merge(files):
     merged = COVERAGE / "merged.dat"
     run = subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, files)],
@@ -132,7 +133,8 @@ def main():
     empty = [f.name for f in files if f.stat().st_size == 0]
     if empty:
         raise DataError(f"empty coverage file(s), a simulation ended early: {', '.join(empty)}")
-    points = parse(merge(files))
+    merge(files)
+    points = [point for path in files for point in parse(path)]
 
     # Same point in every build and instance counts once
     rtl = ROOT / "rtl"
@@ -208,6 +210,8 @@ def main():
     # COVER POINTS
     report.append("")
     report.append(f"Cover points: {sum(1 for c in covers.values() if c)} of {len(covers)} hit")
+    if not covers:
+        failures.append("no cover point in the data")
     for (path, line, name), count in sorted(covers.items()):
         where = path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
         report.append(f"  {count:>9} {name} ({where}:{line})")
