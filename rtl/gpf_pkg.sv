@@ -427,13 +427,15 @@ package gpf_pkg;
   endfunction
 
   function automatic pt_class_e pt_class(pid_e id);
+    pt_class_e result;
     unique case (id)
-      PidNeutralHadron: return ClassNeutral;
-      PidPhoton: return ClassPhoton;
-      PidHadronNeg, PidHadronPos: return ClassHadron;
-      PidElectronNeg, PidElectronPos: return ClassElectron;
-      default: return ClassMuon;
+      PidNeutralHadron: result = ClassNeutral;
+      PidPhoton: result = ClassPhoton;
+      PidHadronNeg, PidHadronPos: result = ClassHadron;
+      PidElectronNeg, PidElectronPos: result = ClassElectron;
+      default: result = ClassMuon;
     endcase
+    return result;
   endfunction
 
 endpackage
