@@ -463,6 +463,158 @@ We know of these limits of the points:
 - ``LockAcquired`` and the ``Missing`` points are reached in nearly every test,
   because every test locks and ends its traffic with missing headers.
 
+Coverage
+--------
+
+``make coverage`` runs the whole pytest suite once, with the same tests and
+workers as ``make test``, on models that Verilator builds with
+``--coverage-line --coverage-user``. The environment variable
+``GPF_COVERAGE=1`` selects these models. They are built in
+``build/coverage/models/``, apart from the normal builds, and every simulation
+run writes its own data file to ``build/coverage/dat/``. ``scripts/coverage.py``
+then reads every data file, writes their merge with ``verilator_coverage
+--write`` for annotation, and reports to ``build/coverage/report.txt``. A test
+that fails makes the target fail, and the report is still written. CI runs the
+suite only in this form.
+
+Verilator 5.052 emits three kinds of points with these options, and its own
+summary names them the same way. Branch points come with
+``--coverage-line``, and no separate option is needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 55 30
+
+   * - Kind
+     - Point
+     - Counted from
+   * - line
+     - A block of statements: a process or function body, a case item, or the
+       arm of an if that opens a block
+     - RTL files in ``rtl/``
+   * - branch
+     - Each arm of an if/else and of a ``?:`` operator
+     - RTL files in ``rtl/``
+   * - cover point
+     - Each ``cover property``
+     - Every file, the bind module of the cover points included
+
+A point is known by its file, line and column. Its counts add up over every
+instance, every build and every test, and a point with a count of zero is
+uncovered. A line point is a block, so it can span several source lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Target
+   * - Line and branch coverage of each RTL file
+     - at least 90%
+   * - Line and branch coverage of the instance (all RTL files together)
+     - at least 95%
+   * - Cover points
+     - every point reached at least once
+
+The target also fails when a data file is missing, empty or holds a line that
+cannot be parsed, when a module of ``rtl/gpf.f`` has no points, when an RTL file
+belongs to no unit of the report, and when the data holds no cover point.
+
+Exclusion rule
+~~~~~~~~~~~~~~
+
+Line and branch figures count the files of ``rtl/`` only. Testbench files, the
+bind module of the cover points, the macro models of ``dv/models`` and the
+include file never count. Inside an RTL file, every point on a line of
+assertion or checker code is left out:
+
+- a call of an assertion macro of ``gpf_assert.svh`` (``GPF_ASSERT``,
+  ``GPF_ASSERT_KNOWN``, ``GPF_ASSERT_INIT``, ``GPF_ASSERT_STREAM``,
+  ``GPF_COVER``, ``GPF_CHECK_RESET``), from the macro name to its closing
+  parenthesis,
+- an ``assert``, ``assume``, ``cover`` or ``restrict`` statement, up to its
+  semicolon,
+- a region under ```ifndef SYNTHESIS`` or ```ifdef FORMAL``, up to its
+  ```else`` or ```endif``.
+
+This code is not part of the synthesized block, and a failing check reports
+itself. Verilator places the points of a macro on the line of its call, so the
+rule works on line numbers. The report gives the number of excluded points per
+file.
+
+Results
+~~~~~~~
+
+The last run of ``make coverage`` (220 tests passed) gave the figures below.
+Every RTL file not named in the table is at 100% line and 100% branch
+coverage, and all 81 cover points of ``gpf_top_cover.sv`` were reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Line
+     - Branch
+   * - ``gpf_framer.sv``
+     - 84.38% (27 of 32), under target
+     - 95.65% (44 of 46)
+   * - ``gpf_puppi_weight.sv``
+     - 84.31% (43 of 51), under target
+     - 90.62% (58 of 64)
+   * - ``gpf_puppi_cone.sv``
+     - 100% (44 of 44)
+     - 97.22% (35 of 36)
+   * - Instance
+     - 97.27% (463 of 476)
+     - 98.39% (549 of 558)
+
+``make coverage`` therefore fails on the line figures of the framer and the
+weight unit. Each uncovered point is listed below with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Uncovered points
+     - Reason
+   * - ``gpf_framer.sv`` lines 67 to 88, functions ``crc_serial`` and
+       ``crc_matrix`` (5 line and 2 branch points)
+     - Shown unreachable. Only the ``localparam`` declarations of the two CRC
+       matrices call them, so Verilator evaluates them at elaboration and no
+       simulation runs them. Without them the file is at 100%.
+   * - ``gpf_puppi_weight.sv`` lines 151 to 177, functions ``inv_reset``,
+       ``lead_reset`` and ``flat_reset`` (8 line and 6 branch points)
+     - Shown unreachable, for the same reason. They give the reset values of
+       the reciprocal copy as ``localparam`` values. Without them the file is
+       at 100%.
+   * - ``gpf_puppi_cone.sv`` line 77, the ``rmin_sq == 0`` arm of the reset
+       value
+     - Shown unreachable. The condition reads the constant reset value of
+       ``rmin_sq``, which is not zero. The same test on the committed value
+       (line 80) is covered.
+
+Functions that only parameters call are outside the exclusion rule. Leaving
+them out would bring both files to 100%, but it changes the rule, so it has
+not been done.
+
+We know of these limits of the measurement:
+
+- Verilator counts nothing for a case item whose only statement is a
+  ``return``, so ``pt_class`` in ``gpf_pkg.sv`` assigns its result and returns
+  once at the end. A function written the other way would show its case items
+  as uncovered.
+- Points of one source location are merged over instances, builds and tests.
+  A unit that one instance never exercises can still read 100% from another
+  instance or from its unit testbench.
+- The rule finds checker code by its text. Checker logic written outside the
+  macros, the assertion statements and the ``SYNTHESIS`` and ``FORMAL`` regions
+  counts as RTL.
+- The run took 1,572 s of wall time with two pytest workers pinned to two
+  cores of a shared, fully loaded machine (``taskset -c 6,7 env JOBS=2 make
+  coverage``). ``puppi_accuracy`` alone took 754 s. The time of a whole CI
+  run was not measured.
+
 Planned work
 ------------
 
