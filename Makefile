@@ -24,7 +24,7 @@ test:
 # Stale data of an earlier run would count, so it goes first. The report is
 # written even when a test fails, and the test result decides first.
 coverage:
-	rm -rf build/coverage/dat
+	rm -rf "$${GPF_BUILD_DIR:-build}/coverage/dat"
 	GPF_COVERAGE=1 $(PYTHON) -m pytest dv -n $(JOBS) $(PYTEST_ARGS); status=$$?; \
 	$(PYTHON) scripts/coverage.py || status=$$((status ? status : 1)); \
 	exit $$status

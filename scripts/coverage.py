@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import os
 import re
 import subprocess
 import sys
@@ -6,7 +7,7 @@ from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
-COVERAGE = ROOT / "build" / "coverage"
+COVERAGE = Path(os.environ.get("GPF_BUILD_DIR", ROOT / "build")).resolve() / "coverage"
 UNIT_TARGET = 90.0
 INSTANCE_TARGET = 95.0
 
@@ -129,7 +130,7 @@ def main():
     report, failures = [], []
     files = sorted((COVERAGE / "dat").glob("*.dat"))
     if not files:
-        raise DataError("no coverage data in build/coverage/dat, run make coverage")
+        raise DataError(f"no coverage data in {COVERAGE / 'dat'}, run make coverage")
     empty = [f.name for f in files if f.stat().st_size == 0]
     if empty:
         raise DataError(f"empty coverage file(s), a simulation ended early: {', '.join(empty)}")
