@@ -535,10 +535,17 @@ assertion or checker code is left out:
 - an ``assert``, ``assume``, ``cover`` or ``restrict`` statement, up to its
   semicolon,
 - a region under ```ifndef SYNTHESIS`` or ```ifdef FORMAL``, up to its
-  ```else`` or ```endif``.
+  ```else`` or ```endif``,
+- the body of a function that only ``localparam`` or ``parameter``
+  declarations call, directly or through other such functions.
 
-This code is not part of the synthesized block, and a failing check reports
-itself. Verilator places the points of a macro on the line of its call, so the
+Checker code is not part of the synthesized block, and a failing check reports
+itself. A function of the last kind gives a constant. Verilator evaluates it
+while it elaborates the model, so no simulation can reach its points, and it
+leaves no logic in the netlist. This applies to ``crc_serial`` and
+``crc_matrix`` of the framer (the CRC matrices) and to ``inv_reset``,
+``lead_reset`` and ``flat_reset`` of the weight unit (the reset values of the
+reciprocal copy). Verilator places the points of a macro on the line of its call, so the
 rule works on line numbers. The report gives the number of excluded points per
 file.
 
@@ -594,9 +601,6 @@ weight unit. Each uncovered point is listed below with its reason.
        ``rmin_sq``, which is not zero. The same test on the committed value
        (line 80) is covered.
 
-Functions that only parameters call are outside the exclusion rule. Leaving
-them out would bring both files to 100%, but it changes the rule, so it has
-not been done.
 
 We know of these limits of the measurement:
 

@@ -84,6 +84,29 @@ def check_lines(path):
     return excluded
 
 
+def elaboration_lines(path):
+    """Line numbers of functions that only parameters and other such functions call."""
+    lines = [code_of(text) for text in path.read_text().splitlines()]
+    bodies = {}
+    for index, code in enumerate(lines):
+        match = re.search(r"\bfunction\b.*?(\w+)\s*\(", code)
+        if match:
+            end = next(i for i in range(index, len(lines)) if re.search(r"\bendfunction\b", lines[i]))
+            bodies[match.group(1)] = range(index, end + 1)
+    constant = set()
+    while True:
+        found = set()
+        for name, body in bodies.items():
+            calls = [i for i, code in enumerate(lines) if re.search(rf"\b{name}\s*\(", code) and i not in body]
+            if calls and all(re.match(r"\s*(localparam|parameter)\b", lines[i])
+                             or any(i in bodies[other] for other in constant) for i in calls):
+                found.add(name)
+        if found <= constant:
+            break
+        constant |= found
+    return {i + 1 for name in constant for i in bodies[name]}
+
+
 def parse(path):
     """Points of a Verilator coverage file as dicts of its keys, each with its count."""
     points = []
@@ -152,8 +175,8 @@ def main():
         else:
             raise DataError(f"unexpected coverage type '{point['t']}' at {point['f']}:{point['l']}")
 
-    # Assertion and checker code
-    excluded_lines = {path: check_lines(path) for path in rtl.glob("*.sv")}
+    # Assertion and checker code, and functions run at elaboration only
+    excluded_lines = {path: check_lines(path) | elaboration_lines(path) for path in rtl.glob("*.sv")}
     excluded = defaultdict(int)
     for key in list(counts):
         if key[1] in excluded_lines.get(key[0], ()):
