@@ -552,55 +552,44 @@ file.
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` (220 tests passed) gave the figures below.
-Every RTL file not named in the table is at 100% line and 100% branch
-coverage, and all 81 cover points of ``gpf_top_cover.sv`` were reached.
+The last run of ``make coverage`` (226 tests passed) gave the figures below.
+A line point is a Verilator block, so the counts are blocks, not source lines.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
-   * - File
+   * - Scope
      - Line
      - Branch
-   * - ``gpf_framer.sv``
-     - 84.38% (27 of 32), under target
-     - 95.65% (44 of 46)
-   * - ``gpf_puppi_weight.sv``
-     - 84.31% (43 of 51), under target
-     - 90.62% (58 of 64)
+   * - Every RTL file except ``gpf_puppi_cone.sv``
+     - 100%
+     - 100%
    * - ``gpf_puppi_cone.sv``
      - 100% (44 of 44)
      - 97.22% (35 of 36)
    * - Instance
-     - 97.27% (463 of 476)
-     - 98.39% (549 of 558)
+     - 100% (463 of 463)
+     - 99.82% (549 of 550)
+   * - Cover points
+     - 81 of 81 reached
+     -
 
-``make coverage`` therefore fails on the line figures of the framer and the
-weight unit. Each uncovered point is listed below with its reason.
+The one uncovered point is shown unreachable below. The report lists 198
+excluded points, each on a line of checker code or of a function evaluated at
+elaboration.
 
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
-   * - Uncovered points
+   * - Uncovered point
      - Reason
-   * - ``gpf_framer.sv`` lines 67 to 88, functions ``crc_serial`` and
-       ``crc_matrix`` (5 line and 2 branch points)
-     - Shown unreachable. Only the ``localparam`` declarations of the two CRC
-       matrices call them, so Verilator evaluates them at elaboration and no
-       simulation runs them. Without them the file is at 100%.
-   * - ``gpf_puppi_weight.sv`` lines 151 to 177, functions ``inv_reset``,
-       ``lead_reset`` and ``flat_reset`` (8 line and 6 branch points)
-     - Shown unreachable, for the same reason. They give the reset values of
-       the reciprocal copy as ``localparam`` values. Without them the file is
-       at 100%.
    * - ``gpf_puppi_cone.sv`` line 77, the ``rmin_sq == 0`` arm of the reset
        value
      - Shown unreachable. The condition reads the constant reset value of
        ``rmin_sq``, which is not zero. The same test on the committed value
        (line 80) is covered.
-
 
 We know of these limits of the measurement:
 
@@ -614,15 +603,14 @@ We know of these limits of the measurement:
 - The rule finds checker code by its text. Checker logic written outside the
   macros, the assertion statements and the ``SYNTHESIS`` and ``FORMAL`` regions
   counts as RTL.
-- The run took 1,572 s of wall time with two pytest workers pinned to two
-  cores of a shared, fully loaded machine (``taskset -c 6,7 env JOBS=2 make
-  coverage``). ``puppi_accuracy`` alone took 754 s. The time of a whole CI
-  run was not measured.
+- The run took 1,543 s of wall time with three pytest workers on a shared,
+  fully loaded machine (``JOBS=3 make coverage``), and 1,572 s with two
+  workers pinned to two cores (``taskset -c 6,7 env JOBS=2 make coverage``).
+  ``puppi_accuracy`` alone takes about 750 s of it.
 
 Planned work
 ------------
 
-- Line, branch and cover-point coverage (``make coverage``).
 - Placement and routing unit by unit (``make pnr``) with the gate-level check.
 
 Known issues
