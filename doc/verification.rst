@@ -163,6 +163,9 @@ Top-level test list
    * - ``puppi_commit_mid_run``
      - ``weight_threshold``, a band's median and RMS, ``rmin_sq`` and
        ``r0_sq`` committed under traffic, bit-exact on the token's event
+   * - ``electron_wide_tolerance``
+     - An E/p tolerance of 255 committed on physics events, where the lower
+       bound of the window clips at zero
    * - ``puppi_edges``
      - Cones with no PV track, dR squared exactly at ``rmin_sq`` and at
        ``r0_sq``, an RMS of 0, a ratio past the table, alpha at the median
