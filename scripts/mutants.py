@@ -34,7 +34,12 @@ OPERATORS = [
     ("bitand_to_or", r"(?<=[\w)\]]) & (?=[\w(~])", " | "),
     ("bitor_to_and", r"(?<=[\w)\]]) \| (?=[\w(~])", " & "),
     ("negate_if", r"\bif \((.*)\)( begin)?$", r"if (!(\1))\2"),
+    ("swap_shift", r"(?<=[\w)\]]) (<<|>>) (?=[\w(])", lambda match: " >> " if match.group(1) == "<<" else " << "),
 ]
+
+# Operators of the arith kind, each on a data operand
+ARITH_OPERATORS = {"eq_to_ne", "ne_to_eq", "lt_to_le", "gt_to_ge", "ge_to_gt", "plus_to_minus",
+                   "minus_to_plus", "swap_shift"}
 
 # Unit file to the test that must catch its faults
 UNIT_TESTS = {
@@ -69,6 +74,16 @@ CONTROL_WORDS = re.compile(
     re.IGNORECASE,
 )
 
+# Parts of names that mark stream position, handshakes, counters and addresses
+CONTROL_PARTS = re.compile(
+    r"(valid|first|last|active|count|lock|start|swap|close|commit|busy|pending|ready|drop|"
+    r"phase|parity|open|miss|early|quiet|settle|flag|clear|err|we|re|bank|state|armed|delay|"
+    r"hold|steps|seq|done|load|publish|decide|inflight|avail|backlog|skid|waddr|raddr|word|"
+    r"words|slot|live|write|read|stalled)",
+    re.IGNORECASE,
+)
+CONSTANT = re.compile(r"(\d+|\d*'s?[bdh][0-9a-fA-F_xz]+|'[01]|[A-Z]\w*)")
+
 
 def mutable_lines(path):
     """Lines of logic that at least one operator changes, with their kind."""
@@ -96,6 +111,76 @@ def mutable_lines(path):
     return result
 
 
+def data_operand(code, match):
+    """False when both operands next to the operator are constants."""
+    left = re.search(r"([\w']+)$", code[: match.start()])
+    right = re.match(r"([\w']+)(?![\w'(\[.])", code[match.end() :])
+    constant_left = left is not None and CONSTANT.fullmatch(left.group(1)) is not None
+    constant_right = right is not None and CONSTANT.fullmatch(right.group(1)) is not None
+    return not (constant_left and constant_right)
+
+
+def arith_lines(path):
+    """Data lines with value-carrying arithmetic or a compare on data.
+
+    Reset branches, reset-value functions, parameter expressions, checks kept
+    out of synthesis, counters and lines that name control state are left out.
+    """
+    lines = path.read_text().splitlines()
+    excluded = set()
+    reset_depth = 0
+    in_reset_function = False
+    in_parameter = False
+    in_checks = False
+    for number, text in enumerate(lines, start=1):
+        code = text.split("//")[0].strip()
+
+        if reset_depth:
+            excluded.add(number)
+            for word in re.findall(r"\b(begin|end)\b", code):
+                reset_depth += 1 if word == "begin" else -1
+                if not reset_depth:
+                    break
+        elif re.match(r"if \(!rst_ni\) begin$", code):
+            excluded.add(number)
+            reset_depth = 1
+
+        if re.match(r"function\b.*reset\w*\s*\(", code):
+            in_reset_function = True
+        if in_reset_function:
+            excluded.add(number)
+            in_reset_function = not code.startswith("endfunction")
+
+        if in_parameter:
+            excluded.add(number)
+            following = lines[number].strip() if number < len(lines) else ""
+            in_parameter = not code.endswith((";", ",")) and not following.startswith(")")
+        elif re.match(r"(localparam|parameter)\b", code) and not code.endswith((";", ",")):
+            in_parameter = True
+
+        if code.startswith("`ifndef SYNTHESIS"):
+            in_checks = True
+        if in_checks:
+            excluded.add(number)
+            in_checks = not code.startswith("`endif")
+
+    result = []
+    for number, text, _ in mutable_lines(path):
+        code = text.split("//")[0]
+        if number in excluded:
+            continue
+        names = [part for name in re.findall(r"[A-Za-z_]\w*", code) for part in re.split(r"[_.]", name)]
+        if any(CONTROL_PARTS.fullmatch(part) for part in names):
+            continue
+        target = re.match(r"\s*(?:assign\s+|else\s+|if \(.*\)\s*)?([A-Za-z_]\w*)", code)
+        if target and re.search(r"[+-] 1'b1", code) and re.search(rf"\b{target.group(1)}\b", code[target.end() :]):
+            continue
+        if any(name in ARITH_OPERATORS and any(data_operand(code, m) for m in re.finditer(pattern, code))
+               for name, pattern, _ in OPERATORS):
+            result.append((number, text, "arith"))
+    return result
+
+
 def shuf(items, seed):
     """Order items with coreutils shuf, fed by a seeded byte stream."""
     source = random.Random(seed).randbytes(1 << 16)
@@ -110,6 +195,22 @@ def shuf(items, seed):
             check=True,
         ).stdout.split()
     return [items[int(i)] for i in output]
+
+
+def mutate_arith(text, seed):
+    """Apply the first arith operator, from a seeded offset, at a data operand."""
+    start = random.Random(seed).randrange(len(OPERATORS))
+    for offset in range(len(OPERATORS)):
+        name, pattern, replacement = OPERATORS[(start + offset) % len(OPERATORS)]
+        if name not in ARITH_OPERATORS:
+            continue
+        code, _, comment = text.partition("//")
+        for match in re.finditer(pattern, code):
+            if data_operand(code, match):
+                new = match.expand(replacement) if isinstance(replacement, str) else replacement(match)
+                new_code = code[: match.start()] + new + code[match.end() :]
+                return name, new_code + (("//" + comment) if comment else "")
+    return None, None
 
 
 def mutate(text, seed):
@@ -143,36 +244,54 @@ def write_table(rows):
             writer.writerow(row)
 
 
+def new_row(number, unit, line, kind, operator, old, new):
+    return {
+        "id": f"M{number:02d}",
+        "file": unit,
+        "line": line,
+        "kind": kind,
+        "operator": operator,
+        "old": old.strip(),
+        "new": new.strip(),
+        "test": UNIT_TESTS[unit],
+        "expect": "killed",
+    }
+
+
 def draw(args):
     rows = read_table()
+    # A row's line may have moved since it was drawn, so its text marks it too
     taken = {(row["file"], int(row["line"])) for row in rows}
+    taken_text = {(row["file"], row["old"]) for row in rows}
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     for spec in args.units:
         unit, count, *kind = spec.split(":")
         count = int(count)
         path = ROOT / unit
-        candidates = [c for c in mutable_lines(path) if (unit, c[0]) not in taken]
+        if kind == ["arith"]:
+            candidates = [c for c in arith_lines(path)
+                          if (unit, c[0]) not in taken and (unit, c[1].strip()) not in taken_text]
+            picked = shuf(candidates, f"{args.seed}:{unit}:arith")[:count]
+            if len(picked) < count:
+                raise SystemExit(f"{spec}: only {len(picked)} arith lines left")
+            for number, text, line_kind in picked:
+                operator, new = mutate_arith(text, f"{args.seed}:{unit}:{number}")
+                rows.append(new_row(next_id, unit, number, line_kind, operator, text, new))
+                next_id += 1
+            continue
+        candidates = [c for c in mutable_lines(path)
+                      if (unit, c[0]) not in taken and (unit, c[1].strip()) not in taken_text]
         control = shuf([c for c in candidates if c[2] == "control"], f"{args.seed}:{unit}:control")
         data = shuf([c for c in candidates if c[2] == "data"], f"{args.seed}:{unit}:data")
         want_control = {"control": count, "data": 0}.get(kind[0], None) if kind else (count + 1) // 2
         if want_control is None:
-            raise SystemExit(f"{spec}: the kind is control or data")
+            raise SystemExit(f"{spec}: the kind is control, data or arith")
         picked = control[:want_control] + data[: count - want_control]
         if len(picked) < count:
             picked += control[want_control : want_control + count - len(picked)]
         for number, text, kind in picked:
             operator, new = mutate(text, f"{args.seed}:{unit}:{number}")
-            rows.append({
-                "id": f"M{next_id:02d}",
-                "file": unit,
-                "line": number,
-                "kind": kind,
-                "operator": operator,
-                "old": text.strip(),
-                "new": new.strip(),
-                "test": UNIT_TESTS[unit],
-                "expect": "killed",
-            })
+            rows.append(new_row(next_id, unit, number, kind, operator, text, new))
             next_id += 1
     write_table(rows)
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
@@ -277,7 +396,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--seed", required=True)
-    draw_parser.add_argument("units", nargs="+", help="file:count[:kind], e.g. rtl/gpf_sorter.sv:2 or rtl/gpf_packer.sv:1:data")
+    draw_parser.add_argument("units", nargs="+", help="file:count[:kind], kind control, data or arith, e.g. rtl/gpf_packer.sv:1:data")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)))
     run_parser.add_argument("--keep", action="store_true")
