@@ -317,12 +317,34 @@ def prove_equivalent(row, work):
         config += [f"[{side}]",
                    f"read_slang -D SYNTHESIS -I {include} {parameters} {files} --top {module}",
                    f"prep -top {module}", ""]
+    # One partition for the whole unit: the same match points and obligations as
+    # a partition per signal bit, but one solver run in place of thousands.
+    config += ["[collect *]", "group *", ""]
     config += ["[strategy sby]", "use sby", "depth 5", "engine smtbmc bitwuzla", ""]
     (work / "proof.eqy").write_text("\n".join(config))
     proof = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True, text=True, timeout=1800)
     if proof.returncode == 0 and "Successfully proved designs equivalent" in proof.stdout:
         return "equivalent"
     return "not-proved"
+
+
+def build_environment(work):
+    """Share compiled objects between the faults through ccache, where it is installed.
+
+    Each fault builds its own model in its own copy, and most of the generated
+    C++ files are the same for every fault of a unit, so the cache sits in the
+    main build folder and paths are taken relative to the copy.
+    """
+    environment = dict(os.environ)
+    if shutil.which("ccache"):
+        environment.update({
+            "OBJCACHE": "ccache",
+            "CCACHE_DIR": str(ROOT / "build" / "mutants" / "ccache"),
+            "CCACHE_BASEDIR": str(work),
+            "CCACHE_NOHASHDIR": "1",
+            "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+        })
+    return environment
 
 
 def run_one(row, keep):
@@ -343,15 +365,16 @@ def run_one(row, keep):
         target.write_text("".join(lines))
         if row["expect"] == "equivalent":
             return row["id"], prove_equivalent(row, work), ""
+        # The faulted unit alone is enough to find a fault that does not build
         lint = subprocess.run(
             ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", "rtl/gpf.f",
-             "--top-module", "gpf_top"],
+             "--top-module", Path(row["file"]).stem],
             cwd=work / "repo", capture_output=True, text=True)
         if lint.returncode != 0:
             return row["id"], "no-build", lint.stderr[-400:]
         test = subprocess.run(
             [sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider", row["test"]],
-            cwd=work / "repo", capture_output=True, text=True, timeout=1800)
+            cwd=work / "repo", capture_output=True, text=True, timeout=1800, env=build_environment(work))
         tail = test.stdout[-600:]
         if test.returncode == 0:
             return row["id"], "survived", tail
