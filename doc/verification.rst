@@ -54,8 +54,10 @@ Test levels
        patterns, cocotbext-apb as master, the model and the independent checks
        on every run.
    * - Faults
-     - ``make mutants``: one-line faults from ``dv/mutants/mutants.tsv``, each
-       applied to a copy and run against its unit test.
+     - ``make mutants``: deliberate one-line test bugs from
+       ``dv/mutants/mutants.tsv``, each applied to a copy of the RTL and never
+       to the product. Each is run against the test its row names, or proved
+       equal to the original by eqy.
    * - Formal
      - ``make formal``: SymbiYosys proves the sorter's order, conservation and
        drain at 4 slots and 6 inputs, and the framer's one frame per cadence,
@@ -654,13 +656,27 @@ suite.
      - In the vertex unit, ``active | first`` in place of ``active & first``
        differs only on stream slots after the first. The vertex input and the
        shadow are stable over the whole stream by contract, so no legal input
-       tells the two apart. Faults M09, M23 and M26 are proved equivalent by
-       eqy instead (M23 at the sorter's formal size).
+       tells the two apart.
+   * - Faults proved equivalent
+     - No test can catch six faults, and eqy proves each equal to the
+       original: M09, M23 (at the sorter's formal size), M26, M30, M37 and
+       M43. In M37 the absolute value of a cone distance tests ``<= 0`` in
+       place of ``< 0``, and the two branches agree at 0. In M43 the EM
+       subtraction tests ``pt >= pt_em`` in place of ``pt > pt_em``, and both
+       branches give 0 at equality.
    * - Balance of the fault table
-     - 17 of the 30 rows sit in control logic. The first 23 rows held 17
-       control lines, and rows are only added, so the seven rows of the
-       linkers, the arbiter and the PUPPI units were drawn from data lines
-       only. Half and half needs 34 rows, above the 30 of the requirements.
+     - 17 of the 48 rows sit in control logic. The first 30 rows held 17
+       control lines, and rows are only added. The 18 later rows were drawn
+       from arithmetic on data, so half and half would need 14 more control
+       rows (62 in all).
+   * - Arithmetic faults below target
+     - The target is 24 faults on value-carrying arithmetic in the PUPPI
+       cone, weight and reciprocal, the track sums, the neutral cut, the E/p
+       window, the packer and the CRC. The table has 22: M17, M32 to M34, and
+       the 18 rows M35 to M52 that the draw took from its ``arith`` kind (an
+       add, subtract, shift or compare on data, outside reset branches,
+       counters and lines that name control state). The other 26 rows sit
+       in control logic, reset values, constants or other units.
    * - Accuracy at a small RMS
      - The accuracy target is claimed over the median and RMS ranges of the
        specification. It is met at the reset PUPPI registers
