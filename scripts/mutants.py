@@ -336,6 +336,11 @@ def build_environment(work):
     main build folder and paths are taken relative to the copy.
     """
     environment = dict(os.environ)
+
+    # Every copy builds in its own folder and without coverage
+    environment.pop("GPF_BUILD_DIR", None)
+    environment.pop("GPF_COVERAGE", None)
+
     if shutil.which("ccache"):
         environment.update({
             "OBJCACHE": "ccache",
