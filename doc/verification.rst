@@ -57,7 +57,11 @@ Test levels
      - ``make mutants``: deliberate one-line test bugs from
        ``dv/mutants/mutants.tsv``, each applied to a copy of the RTL and never
        to the product. Each is run against the test its row names, or proved
-       equal to the original by eqy.
+       equal to the original by eqy in one partition per unit. At
+       ``JOBS=2``, ``make mutants`` took 25 minutes for the 48 rows, and 18
+       minutes with ccache installed, which shares the unchanged objects of a
+       unit's models between its faults. Both runs were on an 8-core machine
+       that other jobs loaded.
    * - Formal
      - ``make formal``: SymbiYosys proves the sorter's order, conservation and
        drain at 4 slots and 6 inputs, and the framer's one frame per cadence,
