@@ -654,8 +654,9 @@ suite.
      - In the neutral pass, the reset value of the cut-stage photon flag is
        read only together with the cut-stage slot flag, which is reset in the
        same branch, so it differs from the original only in the first cycle
-       after reset on a slot that carries no candidate. eqy cannot prove it,
-       because its partitions cut the design at the matched slot flag.
+       after reset on a slot that carries no candidate. eqy does not prove
+       it, neither with a partition per signal bit nor with one partition for
+       the unit.
    * - Waived fault M14
      - In the vertex unit, ``active | first`` in place of ``active & first``
        differs only on stream slots after the first. The vertex input and the
