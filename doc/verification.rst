@@ -65,9 +65,12 @@ Test levels
    * - Formal
      - ``make formal``: SymbiYosys proves the sorter's order, conservation and
        drain at 4 slots and 6 inputs, and the framer's one frame per cadence,
-       whole-or-nothing writes and lane stability at a 6-word frame. The
-       tasks, depths and times are in ``formal/README.rst``. Each property is
-       also a concurrent assertion that Verilator checks in every simulation.
+       whole-or-nothing writes and lane stability at a 6-word frame. It also
+       proves the track claim rules at 4 objects and 8 track slots, the
+       register block's commit token and shadow hold, and the receiver rules
+       and ``tready`` of the link receiver at every link size. The tasks,
+       depths and times are in ``formal/README.rst``. Each property is also a
+       concurrent assertion that Verilator checks in every simulation.
 
 Top-level test list
 -------------------
