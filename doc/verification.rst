@@ -58,7 +58,7 @@ Test levels
        ``dv/mutants/mutants.tsv``, each applied to a copy of the RTL and never
        to the product. Each is run against the test its row names, or proved
        equal to the original by eqy in one partition per unit. At
-       ``JOBS=2``, ``make mutants`` took 25 minutes for the 48 rows, and 18
+       ``JOBS=2``, ``make mutants`` took 25 minutes for 48 rows, and 18
        minutes with ccache installed, which shares the unchanged objects of a
        unit's models between its faults. Both runs were on an 8-core machine
        that other jobs loaded.
@@ -673,18 +673,20 @@ suite.
        subtraction tests ``pt >= pt_em`` in place of ``pt > pt_em``, and both
        branches give 0 at equality.
    * - Balance of the fault table
-     - 17 of the 48 rows sit in control logic. The first 30 rows held 17
-       control lines, and rows are only added. The 18 later rows were drawn
-       from arithmetic on data, so half and half would need 14 more control
-       rows (62 in all).
-   * - Arithmetic faults below target
-     - The target is 24 faults on value-carrying arithmetic in the PUPPI
-       cone, weight and reciprocal, the track sums, the neutral cut, the E/p
-       window, the packer and the CRC. The table has 22: M17, M32 to M34, and
-       the 18 rows M35 to M52 that the draw took from its ``arith`` kind (an
-       add, subtract, shift or compare on data, outside reset branches,
-       counters and lines that name control state). The other 26 rows sit
-       in control logic, reset values, constants or other units.
+     - 17 of the 50 rows sit in control logic. The first 30 rows held 17
+       control lines, and rows are only added. The 20 later rows were drawn
+       from arithmetic on data, so half and half would need 16 more control
+       rows (66 in all).
+   * - Fault table above 48 rows
+     - The table was to grow to 48 rows with at least 24 faults on
+       value-carrying arithmetic in the PUPPI cone, weight and reciprocal,
+       the track sums, the neutral cut, the E/p window, the packer and the
+       CRC. Only 4 of the first 30 rows are such lines (M17, M32 to M34), so
+       18 added rows gave 22. Two more were drawn (M53 in the weight unit's
+       band compare, M54 in the packer's z0 saturation), and the table holds
+       50 rows with 24 arithmetic faults. The draw takes them from its
+       ``arith`` kind (an add, subtract, shift or compare on data, outside
+       reset branches, counters and lines that name control state).
    * - Accuracy at a small RMS
      - The accuracy target is claimed over the median and RMS ranges of the
        specification. It is met at the reset PUPPI registers
