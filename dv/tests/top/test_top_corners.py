@@ -1,8 +1,8 @@
 import cocotb
 import pytest
-from gpf_model import Model, generator
+from gpf_model import generator
 
-from .traffic import FIRST_BX, LEAD_IN, commit, first_phase0, run_module, start, wait_not_busy
+from .traffic import FIRST_BX, LEAD_IN, commit, first_phase0, frames_changed, run_module, start, wait_not_busy
 
 # TAG SETTINGS
 # A tolerance above 16 puts the lower E/p bound below zero, which the linker clips.
@@ -24,11 +24,7 @@ async def electron_wide_tolerance(dut):
     await env.finish(min_frames=count - 4)
 
     # The setting must change the frames, or the test shows nothing
-    segment = env.segment
-    plain = env.trace(segment, segment.end_cycle)
-    plain.apb = [access for access in plain.apb if not access[1]]
-    unchanged = Model().run(plain).frames
-    changed = sum(1 for got, base in zip(env.results[-1].frames, unchanged) if got != base)
+    changed = frames_changed(env)
     assert changed >= 1, "no frame differs from a run at the reset tag settings"
     dut._log.info("%d frames differ from a run at the reset tag settings", changed)
 

@@ -11,8 +11,8 @@ from gpf_model.regs import COUNTER_MAX, CounterBank
 from . import checks
 from . import stimulus as st
 from .registers import COUNTERS, region_center
-from .traffic import (FIRST_BX, LEAD_IN, address, commit, first_phase0, random_events, rng_for, run_module,
-                      set_header_bx, settle, start, wait_not_busy)
+from .traffic import (FIRST_BX, LEAD_IN, address, commit, commit_at, first_phase0, frames_changed, random_events,
+                      rng_for, run_module, set_header_bx, settle, start, wait_not_busy)
 
 VERTEX_Z0 = 40
 OFF_VERTEX_Z0 = VERTEX_Z0 + 200
@@ -228,20 +228,12 @@ async def vertex_and_tag_config_mid_run(dut):
     await settle(env)
 
     # Second commit exactly in a phase-0 cycle
-    for register, value in {"DZ_CUT23": 1 | 3 << 16, "ELE_TAG": 12 | 2 << 8, "BAND_EDGE01": 40 | 80 << 16}.items():
-        await env.write(address(register), value)
-    target = phase0 + 22 * 48
-    await env.access_at(target, True, address("COMMIT"), 1)
-    await env.wait_cycle(target + 4)
-    await settle(env)
+    await commit_at(env, phase0 + 22 * 48, {"DZ_CUT23": 1 | 3 << 16, "ELE_TAG": 12 | 2 << 8,
+                                            "BAND_EDGE01": 40 | 80 << 16})
     await env.finish(min_frames=30)
 
     # The settings must change the frames, or the test shows nothing
-    segment = env.segment
-    plain = env.trace(segment, segment.end_cycle)
-    plain.apb = [access for access in plain.apb if not access[1]]
-    unchanged = Model().run(plain).frames
-    changed = sum(1 for got, base in zip(env.results[-1].frames, unchanged) if got != base)
+    changed = frames_changed(env)
     assert changed >= 5, f"only {changed} frames differ from a run without the commits"
     dut._log.info("%d frames differ from a run without the commits", changed)
 

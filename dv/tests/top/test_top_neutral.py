@@ -7,7 +7,8 @@ from gpf_model import Model, Trace, generator
 from gpf_model.formats import CAPACITY, LINKS, Cluster, Muon, Track, Vertex
 
 from . import checks
-from .traffic import FIRST_BX, LEAD_IN, address, commit, first_phase0, run_module, settle, start, wait_not_busy
+from .traffic import (FIRST_BX, LEAD_IN, address, commit, commit_at, first_phase0, frames_changed, run_module, settle,
+                      start, wait_not_busy)
 
 EVENTS = 1000
 VERTEX_Z0 = 40
@@ -391,20 +392,11 @@ async def linking_config_mid_run(dut):
 
     # Second commit exactly in a phase-0 cycle
     second = {"RES_K": 0x40, "HAD_RES0": 0, "EM_RES3": 0xFFFF, "HAD_DR2": 0xFFFF, "EM_DR2": 100}
-    for register, value in second.items():
-        await env.write(address(register), value)
-    target = phase0 + 22 * 48
-    await env.access_at(target, True, address("COMMIT"), 1)
-    await env.wait_cycle(target + 4)
-    await settle(env)
+    await commit_at(env, phase0 + 22 * 48, second)
     await env.finish(min_frames=30)
 
     # The settings must change the frames, or the test shows nothing
-    segment = env.segment
-    plain = env.trace(segment, segment.end_cycle)
-    plain.apb = [access for access in plain.apb if not access[1]]
-    unchanged = Model().run(plain).frames
-    changed = sum(1 for got, base in zip(env.results[-1].frames, unchanged) if got != base)
+    changed = frames_changed(env)
     assert changed >= 5, f"only {changed} frames differ from a run without the commits"
     dut._log.info("%d frames differ from a run without the commits", changed)
 

@@ -4,6 +4,7 @@ import cocotb
 import numpy as np
 
 from common.runner import run_cocotb
+from gpf_model import Model
 
 from . import stimulus as st
 from .env import FRAME_WORDS, TopEnv
@@ -66,6 +67,24 @@ async def wait_not_busy(env, limit=400):
         if not await env.read(REG["STATUS"]) & STATUS_COMMIT_BUSY:
             return
     raise AssertionError("COMMIT_BUSY did not clear")
+
+
+async def commit_at(env, cycle, settings):
+    """Write settings to the shadow, then COMMIT exactly in cycle, and wait for the token to settle."""
+    for register, value in settings.items():
+        await env.write(address(register), value)
+    await env.access_at(cycle, True, address("COMMIT"), 1)
+    await env.wait_cycle(cycle + 4)
+    await settle(env)
+
+
+def frames_changed(env):
+    """Frames of the last run that differ from the model run on the same traffic without APB writes."""
+    segment = env.segment
+    plain = env.trace(segment, segment.end_cycle)
+    plain.apb = [access for access in plain.apb if not access[1]]
+    unchanged = Model().run(plain).frames
+    return sum(1 for got, base in zip(env.results[-1].frames, unchanged) if got != base)
 
 
 def run_module(module, testcase, build="sim", random_init=False):
