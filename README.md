@@ -104,15 +104,19 @@ make lint coverage elab mutants formal
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation and the synthesis build |
 | `make test` | Unit, top-level and model tests (cocotb on Verilator, pytest), assertions on |
+| `make coverage` | The same tests once on coverage models, then line, branch and cover-point coverage per unit, failing under target |
 | `make elab` | Yosys reads the whole design and fails on any latch, loop, undriven or multiply driven net |
-| `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs its test |
-| `make formal` | SymbiYosys proofs of the sorter (4 slots, 6 inputs) and the framer at a reduced frame size |
+| `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs its test, or proves it equivalent with eqy |
+| `make formal` | SymbiYosys proofs of the sorter, the framer, the track claim, the register commit and the link receiver |
 | `make synth` | OpenROAD flow synthesis on ASAP7 at 320 MHz, cells per unit and slack at both corners (outside CI) |
 
-`.ci/run` installs the Python packages of `dv/requirements.txt` and runs the
-test command. The machine must provide Verilator 5, slang, Yosys with
-`read_slang`, eqy, SymbiYosys, and the OpenROAD flow scripts with ASAP7 in `$FLOW_HOME` for
-`make synth`. Every package named by the requirements (cocotb 2.1,
+CI runs the suite once, on the coverage models, so `make coverage` stands in
+for `make test` there and fails on any failed test. `.ci/run` installs make
+and ccache with apt where they are missing and the Python packages of
+`dv/requirements.txt`, then runs the test command. The machine must provide
+Verilator 5, slang, Yosys with `read_slang`, eqy, SymbiYosys, and the OpenROAD
+flow scripts with ASAP7 in `$FLOW_HOME` for `make synth` and for the memory
+check of the test suite. Every package named by the requirements (cocotb 2.1,
 cocotbext-axi, cocotbext-apb, NumPy) is served as named.
 
 ## Layout
