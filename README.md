@@ -63,8 +63,12 @@ known issues in [doc/verification.rst](doc/verification.rst). Software includes
 | Throughput, full occupancy, no input stall | 1,000 events at 48 cycles | 1,000 events, tready never low, one frame per 48 cycles, with every candidate class | `make test` (`full_occupancy_1000`, `full_physics_1000`, `puppi_full_occupancy`) |
 | Frames bit-exact against the reference model, CRC against zlib | every frame | every frame of every top-level test | `make test` |
 | PUPPI weight within 2/256 of float64 | at least 99% of neutrals | 100% of 11,233 neutrals (8,221 read from frames, 3,012 from the model where no word is sent), no miss | `make test` (`puppi_accuracy`) |
+| PUPPI accuracy across the stated median (640 to 1,920) and RMS (256 to 1,024) range | at least 99% of neutrals at each edge and the middle | 100% at all five settings, 2,449 neutrals each, no miss | `make test` (`puppi_range_*`) |
 | One-line RTL faults caught | every fault killed or proved equivalent, at most two waived | 50 faults (24 on arithmetic that carries values): 42 killed, 6 proved equivalent by eqy, 2 waived (M14, M31) | `make mutants` |
 | Sorter order and conservation, one frame per cadence | proved at 4 slots and 6 inputs, and at a small frame | full proofs (sorter depth 12, framer depth 16 and unbounded PDR) | `make formal` |
+| Track claim, register commit, link receiver | proved at small sizes | full proofs (track claim at 4 objects and 8 tracks, k-induction depth 17; commit token depth 3; receiver at every link size, depth 4), with reachability covers | `make formal` |
+| Line and branch coverage | 90% per unit, 95% for the instance | 100% line in every unit; 100% branch except the PUPPI cone at 97.2% (one unreachable arm); instance 100% line, 99.8% branch | `make coverage` |
+| Functional cover points | every point reached | 81 of 81 | `make coverage` |
 | Setup slack at the slow corner (WC), 320 MHz | at least 0 | +1,414 ps | `make synth` |
 | Hold slack at the fast corner (BC) | at least 0 | +1.3 ps | `make synth` |
 | Cells per unit | about 30,000 (plan budget) | at most 26,639 (arbiter), except each PUPPI cone slice at 34,808 | `make synth` |
