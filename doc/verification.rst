@@ -724,6 +724,30 @@ suite.
        checks therefore compare against registered copies. The other units'
        assertions that take ``$past`` of combinational expressions were not
        reviewed for this.
+   * - Proofs at reduced sizes and assumed contracts
+     - The track claim is proved at 4 objects, 8 track slots, 4-bit
+       positions and events 12 cycles apart, with the dR limit held over an
+       event. The register proof leaves out the 48-cycle start spacing and
+       applies reset only in the first cycle, so a reset in traffic is not
+       proved there. The receiver proof assumes the cadence contract and
+       admits crossing numbers above 3563. The snapshot comparison of the
+       register proof exists only in its harness.
+   * - COMMIT one cycle before phase 0
+     - A COMMIT written with nothing in flight, one cycle before an event's
+       phase 0, is applied at once rather than taken as that event's token.
+       The event still runs with the new values, but COMMIT_BUSY clears at
+       once. The specification does not say which of the two is meant.
+   * - Cover points weaker than their names
+     - ``EpAtLimitInLinkRange`` marks a track and cluster pair inside the
+       link limit, not the link the claim step keeps. ``QualityAtMinimum`` is
+       taken when the clusters load into the EM linker. ``TrackSumSaturated``
+       also counts a sum of exactly 65535. Verilator counts a cover point in
+       a generate loop once for all its iterations.
+   * - Counter saturation by preload
+     - ``counters_saturate`` deposits values near the 32-bit limit into three
+       counter flops through cocotb, because traffic cannot reach the limit.
+       The model's counter bank is replaced for that test so that the preload
+       enters as one increment.
    * - Hold margin before clock tree
      - The hold slack at the fast corner is +1.3 ps on the synthesized netlist
        with an ideal clock, and 0.0 ps on the input ports that feed register-file
