@@ -210,6 +210,7 @@ package gpf_pkg;
   localparam int unsigned ConeSumW = 53;  // sum of all 32 lanes
   localparam int unsigned LanesPerSlice = 8;
   localparam int unsigned NumSlices = NumTracks / LanesPerSlice;
+  localparam int unsigned SliceW = $clog2(NumSlices);
   localparam int unsigned AlphaW = 16;  // signed, 1/256
   localparam int signed LnTwoQ16 = 45426;  // ln 2 times 65536
   localparam int signed AlphaOffsetQ16 = -287060;  // unit conversion of the cone sum

@@ -4,17 +4,16 @@
 module gpf_puppi_cone
   import gpf_pkg::*;
   import gpf_puppi_tables_pkg::*;
-#(
-    parameter int unsigned Slice = 0
-) (
+(
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
+    input  logic         [   SliceW-1:0]                slice_i,         // tied off per instance
     input  logic                                        trk_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  slot_t                                       trk_slot_i,
     input  local_track_t                                trk_i,           // pt, eta and phi only
     input  evt_desc_t                                   desc_i,          // set only
-    input  logic         [  NumSets-1:0][NumTracks-1:0] pv_i,            // own slice only
+    input  logic         [  NumSets-1:0][NumTracks-1:0] pv_i,            // lanes of slice_i only
     input  slot_t                                       slot_i,
     input  lane_t                                       neutral_i,       // eta and phi only
     input  evt_desc_t                                   neutral_desc_i,  // set and token only
@@ -103,7 +102,7 @@ module gpf_puppi_cone
   logic [Pt2W-1:0] store_norm;  // twelve bits from the leading one used
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign trk_here = trk_slot_i.active && trk_slot_i.slot[SlotW-1:LaneW] == (SlotW - LaneW)'(Slice);
+  assign trk_here = trk_slot_i.active && trk_slot_i.slot[SlotW-1:LaneW] == (SlotW - LaneW)'(slice_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,7 +231,7 @@ module gpf_puppi_cone
     end else begin
       for (int j = 0; j < Lanes; j++) begin
         lead_cone_q[j] <= valid_q[4] && live_q[limit_set][j] &&
-            pv_i[limit_set][Slice*Lanes+j] && dr2_q[j] >= Dr2FullW'(inner_q) &&
+            pv_i[limit_set][{slice_i, LaneW'(j)}] && dr2_q[j] >= Dr2FullW'(inner_q) &&
             dr2_q[j] <= Dr2FullW'(outer_q);
       end
     end
@@ -352,7 +351,7 @@ module gpf_puppi_cone
   assign neutral_more = slot_i.active && !slot_i.last;
 `endif
 
-  `GPF_ASSERT_INIT(SliceInRange, Slice < NumSlices)
+  `GPF_ASSERT_INIT(SlicesFillSlots, NumSlices * Lanes == NumTracks && SliceW + LaneW == TrkSlotW)
   `GPF_ASSERT_INIT(EightLanes, Lanes == 8)
   `GPF_ASSERT_INIT(TermFits, ProductW + TermPad == ConeTermW)
   `GPF_ASSERT_INIT(DepthMatches, Depth == 12)
@@ -365,6 +364,7 @@ module gpf_puppi_cone
   `GPF_ASSERT(NeutralFirstAtZero, neutral_first |-> slot_i.slot == '0)
   `GPF_ASSERT(LimitsSettled, load |-> valid_q[3:1] == '0)
   `GPF_ASSERT_KNOWN(PartKnown, part_o)
+  `GPF_ASSERT(SliceSteady, $stable(slice_i))
 
   for (genvar j = 0; j < Lanes; j++) begin : g_lane_checks
     `GPF_ASSERT(ShiftInRange, norm_cone_q[j] |-> shift_q[j] <= ShiftW'(ConeTermW - 2))

@@ -348,11 +348,10 @@ module gpf_top
   logic [NumSlices-1:0][ConePartW-1:0] cone_part;
 
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_cone
-    gpf_puppi_cone #(
-        .Slice(slice)
-    ) u_puppi_cone (
+    gpf_puppi_cone u_puppi_cone (
         .clk_i,
         .rst_ni,
+        .slice_i       (SliceW'(slice)),
         .trk_slot_i    (trk_slot),
         .trk_valid_i   (trk_valid),
         .trk_i         (trk),

@@ -22,11 +22,10 @@ module tb_puppi
 
   // CONE SLICES
   for (genvar s = 0; s < NumSlices; s++) begin : g_cone
-    gpf_puppi_cone #(
-        .Slice(s)
-    ) u_puppi_cone (
+    gpf_puppi_cone u_puppi_cone (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
+        .slice_i       (SliceW'(s)),
         .trk_slot_i    (trk_slot_i),
         .trk_valid_i   (trk_valid_i),
         .trk_i         (trk_i),
