@@ -2,15 +2,63 @@ set clk_period 3125
 set clk_port [get_ports clk_i]
 create_clock -name clk_i -period $clk_period $clk_port
 
-# PORT DELAYS
-# Neighbouring blocks launch and capture on clk_i from their own registers.
-set input_max [expr {0.2 * $clk_period}]
-set input_min 50
-set output_max [expr {0.2 * $clk_period}]
-set output_min 0
+# PORT BUDGETS
+# Every block output and every instance output comes straight from a flop, so
+# a path that crosses a block edge is cut into three shares of the period:
+#   launching flop to its block pin     20%
+#   wires and buffers between blocks    20%
+#   receiving block logic to its flop   60%
+# A block input therefore arrives at 40% of the period and a block output must
+# leave by 20%, which is an output delay of 80%. At the instance ports an input
+# arrives at 20% and an output must leave by 40%, which leaves 20% for the wires
+# between a port and a block pin.
+# Minimum delays assume that a neighbour's clock tree is about as deep as our
+# own, so its flops launch no earlier than 2% of the period (62 ps) after the
+# ideal edge. Outputs are held only past the ideal edge, because a block's own
+# clock tree already delays them. The assembly times the real boundary paths.
+set design [current_design]
 set inputs [delete_from_list [all_inputs] $clk_port]
+set outputs [all_outputs]
+if {$design eq "gpf_top"} {
+  set input_max [expr {0.2 * $clk_period}]
+  set output_max [expr {0.6 * $clk_period}]
+} else {
+  set input_max [expr {0.4 * $clk_period}]
+  set output_max [expr {0.8 * $clk_period}]
+}
+set input_min [expr {0.02 * $clk_period}]
+set output_min 0
 
 set_input_delay -max $input_max -clock clk_i $inputs
 set_input_delay -min $input_min -clock clk_i $inputs
-set_output_delay -max $output_max -clock clk_i [all_outputs]
-set_output_delay -min $output_min -clock clk_i [all_outputs]
+set_output_delay -max $output_max -clock clk_i $outputs
+set_output_delay -min $output_min -clock clk_i $outputs
+
+# APB ACCESS PHASE
+# prdata_o and pslverr_o answer in the access phase from paddr_i and the other
+# APB inputs without a register, so the APB master gets 20% each way at the
+# instance and 30% at the register block, which leaves 40% for the read decode.
+set apb_inputs [get_ports -quiet {paddr_i* psel_i penable_i pwrite_i pwdata_i* pstrb_i* pprot_i*}]
+set apb_outputs [get_ports -quiet {prdata_o* pslverr_o}]
+if {[llength $apb_outputs] > 0} {
+  set apb_share [expr {$design eq "gpf_top" ? 0.2 : 0.3}]
+  set_input_delay -max [expr {$apb_share * $clk_period}] -clock clk_i $apb_inputs
+  set_output_delay -max [expr {$apb_share * $clk_period}] -clock clk_i $apb_outputs
+}
+
+# COMMIT DECISION
+# commit_take_o of the cadence acts in its decision cycle without a register.
+# It must leave the cadence by 65% of the period and reaches the register block
+# at 70%, which leaves 30% for the commit_now_d logic there.
+set take_output [get_ports -quiet commit_take_o]
+if {[llength $take_output] > 0} {
+  set_output_delay -max [expr {0.35 * $clk_period}] -clock clk_i $take_output
+}
+set take_input [get_ports -quiet commit_take_i]
+if {[llength $take_input] > 0} {
+  set_input_delay -max [expr {0.7 * $clk_period}] -clock clk_i $take_input
+}
+
+# PORT ELECTRICAL
+set_driving_cell -lib_cell BUFx4f_ASAP7_75t_R -pin Y $inputs
+set_load 4 $outputs
