@@ -3,7 +3,7 @@ PYTHON ?= python3
 JOBS ?= $(shell n=$$(nproc); echo $$((n < 2 ? n : 2)))
 TOP ?= gpf_top
 
-.PHONY: help lint test coverage elab mutants synth formal clean
+.PHONY: help lint test coverage elab mutants synth pnr formal clean
 
 help:
 	@echo "make lint     Verilator -Wall and slang on rtl/gpf.f and rtl/gpf_syn.f"
@@ -12,6 +12,7 @@ help:
 	@echo "make elab     Yosys check of $(TOP) for latches, loops and driver faults (TOP=unit)"
 	@echo "make mutants  one-line RTL faults of dv/mutants/mutants.tsv, each against its test"
 	@echo "make synth    ORFS synthesis of $(TOP) on ASAP7 with OpenSTA timing (TOP=unit)"
+	@echo "make pnr      ORFS layout of one block to detailed route, figures at both corners (BLOCK=name)"
 	@echo "make formal   SymbiYosys proofs in formal/"
 	@echo "make clean    remove build/"
 
@@ -37,6 +38,9 @@ mutants:
 
 synth:
 	scripts/synth.sh $(TOP)
+
+pnr:
+	scripts/pnr.sh $(BLOCK)
 
 formal:
 	scripts/formal.sh

@@ -20,13 +20,43 @@ export ADDER_MAP_FILE =
 
 # MACROS
 GPF_MACROS = fakeregfile_128x64 fakeregfile_64x64
+GPF_MACRO_LIBS = $(foreach m,$(GPF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export ADDITIONAL_LEFS = $(foreach m,$(GPF_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(GPF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export ADDITIONAL_LIBS = $(GPF_MACRO_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# HARD BLOCKS
+# scripts/pnr.sh sets BLOCK. The assembly takes each block of GPF_HARD_BLOCKS
+# as a macro from its routed abstract, with one timing model per corner.
+ifneq ($(BLOCK),)
+GPF_HARD_BLOCKS ?= $(if $(filter gpf_top,$(BLOCK)),gpf_puppi_cone gpf_had_linker gpf_em_linker \
+  gpf_pf_arbiter gpf_sorter gpf_regionizer gpf_regs)
+GPF_ABSTRACTS = $(foreach b,$(GPF_HARD_BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(b)/$(FLOW_VARIANT)/$(b))
+export ADDITIONAL_LEFS += $(addsuffix .lef,$(GPF_ABSTRACTS))
+export ADDITIONAL_LIBS += $(addsuffix _WC.lib,$(GPF_ABSTRACTS))
+endif
 
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(GPF_MACRO_LIBS) $(addsuffix _WC.lib,$(GPF_ABSTRACTS))
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(GPF_MACRO_LIBS) $(addsuffix _BC.lib,$(GPF_ABSTRACTS))
+
+# PLACEMENT AND ROUTING
+ifneq ($(BLOCK),)
+export SYNTH_HIERARCHICAL = 0
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.60
+export SKIP_LAST_GASP = 1
+export PRE_FLOORPLAN_TCL = $(GPF_ROOT)/syn/unbuffered_reset.tcl
+export PRE_GLOBAL_PLACE_TCL = $(GPF_ROOT)/syn/unbuffered_reset.tcl
+endif
+
+# A block routes up to M6 and has its power pins on M6, so the assembly can
+# route over it on M7 and above and feed its grid from there.
+ifneq ($(filter-out gpf_top,$(BLOCK)),)
+export MAX_ROUTING_LAYER = M6
+endif

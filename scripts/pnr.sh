@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+set -euo pipefail
+cd "$(dirname "$0")/.."
+source scripts/common.sh
+
+: "${FLOW_HOME:?must point to the OpenROAD flow scripts}"
+block=${1:?usage: scripts/pnr.sh <block> [flow variable=value ...]}
+shift
+work=$PWD/build/pnr
+export TMPDIR=/tmp NUM_CORES=${NUM_CORES:-3}
+
+require_sources rtl/gpf_syn.f
+mkdir -p "$work"
+
+flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
+  WORK_HOME="$work" FLOW_VARIANT=base BLOCK="$block" DESIGN_NAME="$block"
+  DESIGN_NICKNAME="$block" "$@")
+flow_var() {
+  "${flow[@]}" "print-$1" | sed -n "s|^$1: ||p"
+}
+logs=$(flow_var LOG_DIR)
+results=$(flow_var RESULTS_DIR)
+
+# ABSTRACTS OF THE HARD BLOCKS
+for abstract in $(flow_var ADDITIONAL_LEFS) $(flow_var WC_LIB_FILES) $(flow_var BC_LIB_FILES); do
+  if [[ ! -f $abstract ]]; then
+    echo "pnr FAILED: $abstract is missing, run make pnr on that block first" >&2
+    exit 1
+  fi
+done
+
+# LAYOUT TO DETAILED ROUTE AND EXTRACTION
+log=$work/flow_$block.log
+echo "== $block: OpenROAD flow to detailed route (log: $log)"
+if ! /usr/bin/time -v "${flow[@]}" "$logs/6_report.log" >"$log" 2>&1; then
+  tail -30 "$log" >&2
+  echo "pnr FAILED in the flow (log: $log)" >&2
+  exit 1
+fi
+
+# ABSTRACT, ONE TIMING MODEL PER CORNER
+if ! "${flow[@]}" do-generate_abstract >"$work/abstract_$block.log" 2>&1; then
+  tail -30 "$work/abstract_$block.log" >&2
+  echo "pnr FAILED writing the abstract (log: $work/abstract_$block.log)" >&2
+  exit 1
+fi
+
+# TIMING WITH EXTRACTED PARASITICS
+time_corner() {
+  local corner=$1 check=$2
+  GPF_TOP=$block GPF_CORNER=$corner GPF_CHECK=$check GPF_NETLIST=$results/6_final.v \
+    GPF_SPEF=$results/6_final.spef GPF_LIBS="$(flow_var "${corner}_LIB_FILES")" \
+    GPF_PATHS="$work/paths_${block}_${corner}_$check.rpt" \
+    sta -no_init -no_splash -exit scripts/sta.tcl >"$work/sta_${block}_$corner.log" 2>&1 || true
+}
+time_corner WC max
+time_corner BC min
+
+# FIGURES
+scripts/pnr_report.py "$work" "$block"
