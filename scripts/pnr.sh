@@ -6,7 +6,7 @@ source scripts/common.sh
 : "${FLOW_HOME:?must point to the OpenROAD flow scripts}"
 block=${1:?usage: scripts/pnr.sh <block> [flow variable=value ...]}
 shift
-work=$PWD/build/pnr
+work=$PWD/build/${GPF_PNR_DIR:-pnr}
 export TMPDIR=/tmp NUM_CORES=${NUM_CORES:-3}
 
 require_sources rtl/gpf_syn.f
@@ -32,24 +32,28 @@ done
 # LAYOUT TO DETAILED ROUTE AND EXTRACTION
 log=$work/flow_$block.log
 echo "== $block: OpenROAD flow to detailed route (log: $log)"
-if ! /usr/bin/time -v "${flow[@]}" "$logs/6_report.log" >"$log" 2>&1; then
+if ! "${flow[@]}" "$logs/6_report.log" >"$log" 2>&1; then
   tail -30 "$log" >&2
   echo "pnr FAILED in the flow (log: $log)" >&2
   exit 1
 fi
 
-# ABSTRACT, ONE TIMING MODEL PER CORNER
+# ABSTRACT LEF
+# The flow writes a timing model per scene too, but its BC model came out with
+# the WC delays, so OpenSTA writes each model below from its own corner alone.
 if ! "${flow[@]}" do-generate_abstract >"$work/abstract_$block.log" 2>&1; then
   tail -30 "$work/abstract_$block.log" >&2
   echo "pnr FAILED writing the abstract (log: $work/abstract_$block.log)" >&2
   exit 1
 fi
 
-# TIMING WITH EXTRACTED PARASITICS
+# TIMING WITH EXTRACTED PARASITICS AND THE MODEL OF EACH CORNER
+mkdir -p "$work/abstract"
 time_corner() {
   local corner=$1 check=$2
   GPF_TOP=$block GPF_CORNER=$corner GPF_CHECK=$check GPF_NETLIST=$results/6_final.v \
     GPF_SPEF=$results/6_final.spef GPF_LIBS="$(flow_var "${corner}_LIB_FILES")" \
+    GPF_MODEL="$work/abstract/${block}_$corner.lib" \
     GPF_PATHS="$work/paths_${block}_${corner}_$check.rpt" \
     sta -no_init -no_splash -exit scripts/sta.tcl >"$work/sta_${block}_$corner.log" 2>&1 || true
 }

@@ -54,13 +54,28 @@ def sta_result(work, block, corner, check):
     return float(match.group(1)), float(match.group(2))
 
 
-def wall_minutes(text, path):
-    stamp = last_match(r"^\s*Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([0-9:.]+)$",
-                       text, path, "wall clock time")
-    seconds = 0.0
-    for part in stamp.split(":"):
-        seconds = seconds * 60 + float(part)
-    return seconds / 60
+def step_times(logs):
+    # Every step log of the flow ends with the elapsed time and peak memory of its tool
+    steps = sorted(logs.glob("[1-6]_*.log"))
+    if not steps:
+        raise ReportError(f"{logs} has no step logs")
+    seconds, kbytes = 0.0, 0
+    for path in steps:
+        text = read(path)
+        lines = re.findall(r"^Elapsed time: .*$", text, re.MULTILINE)
+        if not lines:
+            raise ReportError(f"{path} has no elapsed time")
+        for line in lines:
+            match = re.fullmatch(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec\. .* "
+                                 r"Peak memory: (\d+)KB\.", line)
+            if not match:
+                raise ReportError(f"{path}: cannot parse '{line}'")
+            step = 0.0
+            for part in match.group(1).split(":"):
+                step = step * 60 + float(part)
+            seconds += step
+            kbytes = max(kbytes, int(match.group(2)))
+    return seconds / 60, kbytes / 2**20
 
 
 def figures(work, block):
@@ -92,12 +107,7 @@ def figures(work, block):
     result["drc"] = int(last_match(r"^\[INFO DRT-0199\]\s+Number of violations = (\d+)\.$",
                                    text, path, "violation count"))
 
-    path = work / f"flow_{block}.log"
-    text = read(path)
-    result["minutes"] = wall_minutes(text, path)
-    kbytes = last_match(r"^\s*Maximum resident set size \(kbytes\): (\d+)$", text, path,
-                        "peak memory")
-    result["memory"] = int(kbytes) / 2**20
+    result["minutes"], result["memory"] = step_times(logs)
     return result
 
 

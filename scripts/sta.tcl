@@ -29,6 +29,11 @@ if {[info exists ::env(GPF_SPEF)]} {
     }
   }
   puts "UNANNOTATED $missing"
+
+  # Abstract timing model of this corner alone
+  if {[info exists ::env(GPF_MODEL)]} {
+    write_timing_model $::env(GPF_MODEL)
+  }
 } else {
   # Resets are not buffered before placement, so only data pins are timed
   set sta_recovery_removal_checks_enabled 0

@@ -28,20 +28,21 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # HARD BLOCKS
 # scripts/pnr.sh sets BLOCK. The assembly takes each block of GPF_HARD_BLOCKS
-# as a macro from its routed abstract, with one timing model per corner.
+# as a macro from its routed abstract LEF and the timing model that pnr.sh
+# writes for each corner.
 ifneq ($(BLOCK),)
 GPF_HARD_BLOCKS ?= $(if $(filter gpf_top,$(BLOCK)),gpf_puppi_cone gpf_had_linker gpf_em_linker \
   gpf_pf_arbiter gpf_sorter gpf_regionizer gpf_regs)
-GPF_ABSTRACTS = $(foreach b,$(GPF_HARD_BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(b)/$(FLOW_VARIANT)/$(b))
-export ADDITIONAL_LEFS += $(addsuffix .lef,$(GPF_ABSTRACTS))
-export ADDITIONAL_LIBS += $(addsuffix _WC.lib,$(GPF_ABSTRACTS))
+GPF_MODELS = $(foreach b,$(GPF_HARD_BLOCKS),$(WORK_HOME)/abstract/$(b))
+export ADDITIONAL_LEFS += $(foreach b,$(GPF_HARD_BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(b)/$(FLOW_VARIANT)/$(b).lef)
+export ADDITIONAL_LIBS += $(addsuffix _WC.lib,$(GPF_MODELS))
 endif
 
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(GPF_MACRO_LIBS) $(addsuffix _WC.lib,$(GPF_ABSTRACTS))
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(GPF_MACRO_LIBS) $(addsuffix _BC.lib,$(GPF_ABSTRACTS))
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(GPF_MACRO_LIBS) $(addsuffix _WC.lib,$(GPF_MODELS))
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(GPF_MACRO_LIBS) $(addsuffix _BC.lib,$(GPF_MODELS))
 
 # PLACEMENT AND ROUTING
 ifneq ($(BLOCK),)
@@ -56,7 +57,12 @@ export PRE_GLOBAL_PLACE_TCL = $(GPF_ROOT)/syn/unbuffered_reset.tcl
 endif
 
 # A block routes up to M6 and has its power pins on M6, so the assembly can
-# route over it on M7 and above and feed its grid from there.
-ifneq ($(filter-out gpf_top,$(BLOCK)),)
+# route over it on M7 and feed its grid from there.
+ifneq ($(BLOCK),)
+ifeq ($(GPF_HARD_BLOCKS),)
 export MAX_ROUTING_LAYER = M6
+else
+export PDN_TCL = $(GPF_ROOT)/syn/pdn_top.tcl
+export MACRO_PLACE_HALO = 6 6
+endif
 endif
