@@ -423,11 +423,9 @@ module gpf_top
     assign sort_in_key[lane]   = pack_item[lane].key;
   end
 
-  gpf_sorter #(
-      .Slots       (NumSlots),
-      .WindowCycles(WindowSlots),
-      .KeyW        (KeyW)
-  ) u_sorter (
+  // The sorter's defaults are the frame sizes. It is laid out as a block, and
+  // a block instance takes no parameters.
+  gpf_sorter u_sorter (
       .clk_i,
       .rst_ni,
       .in_first_i     (pack_slot.active && pack_slot.first),
