@@ -3,7 +3,7 @@ PYTHON ?= python3
 JOBS ?= $(shell n=$$(nproc); echo $$((n < 2 ? n : 2)))
 TOP ?= gpf_top
 
-.PHONY: help lint test coverage elab mutants synth pnr formal clean
+.PHONY: help lint test coverage elab mutants synth pnr gls formal clean
 
 help:
 	@echo "make lint     Verilator -Wall and slang on rtl/gpf.f and rtl/gpf_syn.f"
@@ -13,6 +13,7 @@ help:
 	@echo "make mutants  one-line RTL faults of dv/mutants/mutants.tsv, each against its test"
 	@echo "make synth    ORFS synthesis of $(TOP) on ASAP7 with OpenSTA timing (TOP=unit)"
 	@echo "make pnr      ORFS layout of one block to detailed route, figures at both corners (BLOCK=name)"
+	@echo "make gls      top-level stream test on the make synth netlist in Icarus with the ASAP7 cell models"
 	@echo "make formal   SymbiYosys proofs in formal/"
 	@echo "make clean    remove build/"
 
@@ -41,6 +42,9 @@ synth:
 
 pnr:
 	scripts/pnr.sh $(BLOCK)
+
+gls:
+	scripts/gls.sh
 
 formal:
 	scripts/formal.sh
