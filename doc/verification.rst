@@ -623,7 +623,9 @@ We know of these limits of the measurement:
 Planned work
 ------------
 
-- Placement and routing unit by unit (``make pnr``) with the gate-level check.
+- Placement and routing of the remaining blocks and of the assembly
+  (``make pnr``, see the layout notes in ``syn/``).
+- The gate-level stream test on the synthesized netlist (``make gls``).
 
 Known issues
 ------------
@@ -753,3 +755,22 @@ suite.
        with an ideal clock, and 0.0 ps on the input ports that feed register-file
        macros when the arbiter and the weight unit are synthesized alone. The
        real figure comes with the clock tree.
+   * - Layout not finished
+     - Only ``gpf_sorter`` and ``gpf_puppi_cone`` have been placed, and
+       their detailed routes have not finished yet. The other five blocks and
+       the assembly have not been run, so the routed figures at both corners
+       are still open.
+   * - Assembly settings not run
+     - The assembly's power grid (M7 stripes onto the blocks' M6 pins), its
+       macro halo and the per-corner block models have not been through the
+       flow. A block instance in ``gpf_top`` must take no parameters, because
+       the flow replaces the block by its timing model.
+   * - Hold budget at block outputs
+     - A block input takes a 2% hold credit for the neighbour's clock tree,
+       but a block output is held only past the ideal edge. The budget is
+       therefore met only where the launching block's own clock tree is at
+       least that deep, which the assembly must confirm.
+   * - Flow timing model at the fast corner
+     - The flow's abstract writes one model per corner, but its BC model came
+       out with the WC delays (242 ps against 120 ps from OpenSTA at BC alone
+       on one output). ``make pnr`` writes both models from OpenSTA itself.
