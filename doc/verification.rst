@@ -686,8 +686,9 @@ suite.
        CRC. Only 4 of the first 30 rows are such lines (M17, M32 to M34), so
        18 added rows gave 22. Two more were drawn (M53 in the weight unit's
        band compare, M54 in the packer's z0 saturation), and the table holds
-       50 rows with 24 arithmetic faults. The draw takes them from its
-       ``arith`` kind (an add, subtract, shift or compare on data, outside
+       50 rows with 24 arithmetic faults. M35 left the table when the cone's
+       slice moved to a port and rewrote its line, and M55 was drawn in its
+       place. The draw takes them from its ``arith`` kind (an add, subtract, shift or compare on data, outside
        reset branches, counters and lines that name control state).
    * - Accuracy at a small RMS
      - The accuracy target is claimed over the median and RMS ranges of the
