@@ -69,13 +69,19 @@ known issues in [doc/verification.rst](doc/verification.rst). Software includes
 | Track claim, register commit, link receiver | proved at small sizes | full proofs (track claim at 4 objects and 8 tracks, k-induction depth 17; commit token depth 3; receiver at every link size, depth 4), with reachability covers | `make formal` |
 | Line and branch coverage | 90% per unit, 95% for the instance | 100% line in every unit; 100% branch except the PUPPI cone at 97.2% (one unreachable arm); instance 100% line, 99.8% branch | `make coverage` |
 | Functional cover points | every point reached | 81 of 81 | `make coverage` |
-| Setup slack at the slow corner (WC), 320 MHz | at least 0 | +1,414 ps | `make synth` |
-| Hold slack at the fast corner (BC) | at least 0 | +1.3 ps | `make synth` |
+| Setup slack at the slow corner (WC), 320 MHz, after routing | at least 0 | not measured (layout not finished); +1,414 ps on the synthesized netlist with an ideal clock | `make pnr`, `make synth` |
+| Hold slack at the fast corner (BC), after routing | at least 0 | not measured (layout not finished); +1.3 ps on the synthesized netlist with an ideal clock | `make pnr`, `make synth` |
 | Cells per unit | about 30,000 (plan budget) | at most 26,639 (arbiter), except each PUPPI cone slice at 34,808 | `make synth` |
 
 `make synth` times the synthesized netlist with an ideal clock and no wire
-load, so the slacks show the logic depth only. Placement and routing are not
-run yet. The last run gave 307,838 cells for the instance:
+load, so the slacks show the logic depth only. They come from a run before
+the block port budgets of the current SDC and have not been measured again.
+The instance is laid out block by block (`make pnr BLOCK=<name>`, described
+in [syn/README.rst](syn/README.rst)). No block has finished detailed routing
+yet, so the release has no routed timing figures, and the gate-level test
+(`make gls`) has not run. Both are in the known issues.
+
+The last synthesis run gave 307,838 cells for the instance:
 
 | Unit | Cells |
 |---|---|
@@ -113,6 +119,8 @@ make lint coverage elab mutants formal
 | `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs its test, or proves it equivalent with eqy |
 | `make formal` | SymbiYosys proofs of the sorter, the framer, the track claim, the register commit and the link receiver |
 | `make synth` | OpenROAD flow synthesis on ASAP7 at 320 MHz, cells per unit and slack at both corners (outside CI) |
+| `make pnr BLOCK=<name>` | Places and routes one block, or the assembly `gpf_top` from the blocks' abstracts, and reads its routed figures at both corners (outside CI) |
+| `make gls` | Stream test and reset check on the synthesized netlist of the instance in Icarus (outside CI) |
 
 CI runs the suite once, on the coverage models, so `make coverage` stands in
 for `make test` there and fails on any failed test. `.ci/run` installs make
