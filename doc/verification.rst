@@ -761,6 +761,15 @@ suite.
        their detailed routes have not finished yet. The other five blocks and
        the assembly have not been run, so the routed figures at both corners
        are still open.
+   * - Gate-level test not run
+     - ``make gls`` (the stream test and the reset check on the synthesized
+       netlist in Icarus) has never run to the end. Only the compile of a
+       cell-level netlist with the ASAP7 models has been tried.
+   * - Synthesis figures before the port budgets
+     - The README's ``make synth`` slacks for ``gpf_top`` come from a run
+       before the block port budgets of the current SDC. Unit runs of
+       ``gpf_cadence`` and ``gpf_regs`` with the current SDC meet both
+       corners, but the instance has not been synthesized again.
    * - Assembly settings not run
      - The assembly's power grid (M7 stripes onto the blocks' M6 pins), its
        macro halo and the per-corner block models have not been through the

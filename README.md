@@ -77,8 +77,8 @@ known issues in [doc/verification.rst](doc/verification.rst). Software includes
 load, so the slacks show the logic depth only. They come from a run before
 the block port budgets of the current SDC and have not been measured again.
 The instance is laid out block by block (`make pnr BLOCK=<name>`, described
-in [syn/README.rst](syn/README.rst)). No block has finished detailed routing
-yet, so the release has no routed timing figures, and the gate-level test
+in [syn/README.rst](syn/README.rst)). No block of the current configuration has
+finished detailed routing yet, so the release has no routed timing figures, and the gate-level test
 (`make gls`) has not run. Both are in the known issues.
 
 The last synthesis run gave 307,838 cells for the instance:
