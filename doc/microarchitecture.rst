@@ -409,8 +409,9 @@ event k+3 rewrites it.
 gpf_puppi_cone
 ~~~~~~~~~~~~~~
 
-Four instances, parameter ``Slice`` (0 to 3), each with the 8 lanes of track
-slots ``8 * Slice`` to ``8 * Slice + 7``. Each keeps three lane sets by event
+Four instances of one module, each with the 8 lanes of track slots
+``8 * slice_i`` to ``8 * slice_i + 7``. The slice number is a port that
+``gpf_top`` ties off, so one layout serves all four. Each keeps three lane sets by event
 number mod 3, written from the track stream, and compares every neutral of the
 arbiter's lane 1 with its 8 lanes in one cycle.
 
@@ -420,6 +421,9 @@ arbiter's lane 1 with its 8 lanes in one cycle.
    * - Port
      - Type
      - Meaning
+   * - ``slice_i``
+     - ``[SliceW-1:0]``
+     - Slice number, constant
    * - ``trk_slot_i``, ``trk_valid_i``, ``trk_i``, ``desc_i``
      -
      - Track stream (writes the lane set of ``desc_i.set``)
