@@ -47,7 +47,7 @@ gls:
 	scripts/gls.sh
 
 formal:
-	scripts/formal.sh
+	JOBS=$(JOBS) scripts/formal.sh
 
 clean:
 	rm -rf build
