@@ -11,8 +11,8 @@ from gpf_model.regs import COUNTER_MAX, CounterBank
 from . import checks
 from . import stimulus as st
 from .registers import COUNTERS, region_center
-from .traffic import (FIRST_BX, LEAD_IN, address, commit, commit_at, first_phase0, frames_changed, random_events,
-                      rng_for, run_module, set_header_bx, settle, start, wait_not_busy)
+from .traffic import (FIRST_BX, LEAD_IN, address, commit, first_phase0, physics_commits_mid_run, random_events, rng_for,
+                      run_module, set_header_bx, start, wait_not_busy)
 
 VERTEX_Z0 = 40
 OFF_VERTEX_Z0 = VERTEX_Z0 + 200
@@ -214,28 +214,9 @@ async def buffer_at_limit(dut):
 @cocotb.test()
 async def vertex_and_tag_config_mid_run(dut):
     """Band edges, dz cuts and the electron tag rewritten by COMMIT while physics events run."""
-    name = "vertex_and_tag_config_mid_run"
-    count = 36
-    env = await start(dut, name, count)
-    source = generator.Generator("physics")
-    phase0 = first_phase0(env)
-    env.plan(generator.stream(source.physics_run(FIRST_BX, count), phase0), exact=True)
-
-    # First commit in the middle of an event
-    await env.wait_cycle(phase0 + 8 * 48 + 27)
-    await commit(env, {"BAND_EDGE01": 120 | 260 << 16, "BAND_EDGE2": 300, "DZ_CUT01": 2 | 40 << 16,
-                       "ELE_TAG": 3 | 24 << 8})
-    await settle(env)
-
-    # Second commit exactly in a phase-0 cycle
-    await commit_at(env, phase0 + 22 * 48, {"DZ_CUT23": 1 | 3 << 16, "ELE_TAG": 12 | 2 << 8,
-                                            "BAND_EDGE01": 40 | 80 << 16})
-    await env.finish(min_frames=30)
-
-    # The settings must change the frames, or the test shows nothing
-    changed = frames_changed(env)
-    assert changed >= 5, f"only {changed} frames differ from a run without the commits"
-    dut._log.info("%d frames differ from a run without the commits", changed)
+    first = {"BAND_EDGE01": 120 | 260 << 16, "BAND_EDGE2": 300, "DZ_CUT01": 2 | 40 << 16, "ELE_TAG": 3 | 24 << 8}
+    second = {"DZ_CUT23": 1 | 3 << 16, "ELE_TAG": 12 | 2 << 8, "BAND_EDGE01": 40 | 80 << 16}
+    await physics_commits_mid_run(dut, "vertex_and_tag_config_mid_run", 8 * 48 + 27, first, second)
 
 
 # COUNTER SATURATION

@@ -7,8 +7,8 @@ from gpf_model import Model, Trace, generator
 from gpf_model.formats import CAPACITY, LINKS, Cluster, Muon, Track, Vertex
 
 from . import checks
-from .traffic import (FIRST_BX, LEAD_IN, address, commit, commit_at, first_phase0, frames_changed, run_module, settle,
-                      start, wait_not_busy)
+from .traffic import (FIRST_BX, LEAD_IN, address, commit, first_phase0, physics_commits_mid_run, run_module, start,
+                      wait_not_busy)
 
 EVENTS = 1000
 VERTEX_Z0 = 40
@@ -376,29 +376,10 @@ async def full_physics_1000(dut):
 @cocotb.test()
 async def linking_config_mid_run(dut):
     """Resolution tables, res_k and the dR limits rewritten by COMMIT while physics events run."""
-    name = "linking_config_mid_run"
-    count = 36
-    env = await start(dut, name, count)
-    source = generator.Generator("physics")
-    phase0 = first_phase0(env)
-    env.plan(generator.stream(source.physics_run(FIRST_BX, count), phase0), exact=True)
-
-    # First commit in the middle of an event
-    await env.wait_cycle(phase0 + 8 * 48 + 19)
     first = {"RES_K": 0x08, "HAD_RES2": 4, "HAD_RES3": 600, "EM_RES0": 2, "EM_RES1": 300, "HAD_DR2": 900,
              "EM_DR2": 2000, "MU_DR2": 400}
-    await commit(env, first)
-    await settle(env)
-
-    # Second commit exactly in a phase-0 cycle
     second = {"RES_K": 0x40, "HAD_RES0": 0, "EM_RES3": 0xFFFF, "HAD_DR2": 0xFFFF, "EM_DR2": 100}
-    await commit_at(env, phase0 + 22 * 48, second)
-    await env.finish(min_frames=30)
-
-    # The settings must change the frames, or the test shows nothing
-    changed = frames_changed(env)
-    assert changed >= 5, f"only {changed} frames differ from a run without the commits"
-    dut._log.info("%d frames differ from a run without the commits", changed)
+    await physics_commits_mid_run(dut, "linking_config_mid_run", 8 * 48 + 19, first, second)
 
 
 CASES = ["full_physics_1000", *DIRECTED, "linking_config_mid_run"]

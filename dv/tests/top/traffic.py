@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 
 from common.runner import run_cocotb
-from gpf_model import Model
+from gpf_model import Model, generator
 
 from . import stimulus as st
 from .env import FRAME_WORDS, TopEnv
@@ -85,6 +85,29 @@ def frames_changed(env):
     plain.apb = [access for access in plain.apb if not access[1]]
     unchanged = Model().run(plain).frames
     return sum(1 for got, base in zip(env.results[-1].frames, unchanged) if got != base)
+
+
+async def physics_commits_mid_run(dut, name, first_cycle, first, second, count=36):
+    """Physics events with one COMMIT inside an event and one exactly in a phase-0 cycle, bit-exact.
+
+    first_cycle counts from the first phase 0. At least five frames must differ
+    from a run without the commits, or the run shows nothing.
+    """
+    env = await start(dut, name, count)
+    source = generator.Generator("physics")
+    phase0 = first_phase0(env)
+    env.plan(generator.stream(source.physics_run(FIRST_BX, count), phase0), exact=True)
+
+    await env.wait_cycle(phase0 + first_cycle)
+    await commit(env, first)
+    await settle(env)
+
+    await commit_at(env, phase0 + 22 * 48, second)
+    await env.finish(min_frames=30)
+
+    changed = frames_changed(env)
+    assert changed >= 5, f"only {changed} frames differ from a run without the commits"
+    dut._log.info("%d frames differ from a run without the commits", changed)
 
 
 def run_module(module, testcase, build="sim", random_init=False):
