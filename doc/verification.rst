@@ -53,6 +53,18 @@ Test levels
        control, a cocotbext-axi sink as the serializer model with pause
        patterns, cocotbext-apb as master, the model and the independent checks
        on every run.
+   * - Structure
+     - ``test_flop_outputs`` elaborates every layout block, the cadence and
+       the assembly alone in Yosys and traces each output bit back through
+       wires, buffers and inverters. It fails unless the bit ends at a flop, a
+       clocked register-file read or a constant. The APB read of the register
+       block (``prdata_o`` and ``pslverr_o``, also at the assembly) and
+       ``commit_take_o`` of the cadence are listed as unregistered with their
+       reasons, and a listed port that has become a flop output fails as
+       well. A small module with known outputs checks the trace itself. The
+       test also writes the deepest chain of word-level cells from each input
+       port to its first flop to ``build/flop_outputs``. It takes about 20 s
+       with two workers.
    * - Faults
      - ``make mutants``: deliberate one-line test bugs from
        ``dv/mutants/mutants.tsv``, each applied to a copy of the RTL and never
