@@ -192,3 +192,115 @@ it came back.
      - Measured on generated events at the reset PUPPI registers. The
        sensitivity is in the known issues.
      - ``test_top_puppi`` (accuracy run)
+
+Slice port and layout partition
+-------------------------------
+
+Two later changes were reviewed the same way: the cone's slice number on the
+port ``slice_i`` in place of a parameter, and the split of the instance into
+blocks for the layout with one SDC and its port budgets. We read the RTL, the
+SDC and the flow files against the requirements, the interface specification
+and the microarchitecture notes. Netlists and placed databases of the layouts
+in progress were copied and timed on their own with OpenSTA, and the block RTL
+was elaborated with Yosys.
+
+The slice port needs no fix. The change rewrites two expressions, the track
+select (``trk_here``) and the PV index, and a Yosys SAT check shows both equal
+to the old ones for every slice number from 0 to 3. The rest of the change is
+the port, the tie-off in ``gpf_top`` and its assertions. It adds no flop, and
+the tie-off is a constant, so reset behaviour and X sources are unchanged.
+``test_puppi`` compares each slice's sum with the model, and it passes. At the
+top level the weight unit only adds the four sums, so a tie-off that repeats a
+slice number changes the weights in the full-occupancy frame tests, while an
+exchange of two slice numbers is harmless. The top-level tests were not run
+for this review.
+
+Every block output is driven by a flop, except ``prdata_o`` and ``pslverr_o``
+of ``gpf_regs``. ``commit_take_o`` is not a block output, because the cadence
+is laid out flat in the assembly. The block port budgets add up as stated
+(block output by 20%, block input at 40%), the APB budgets at the block and at
+the instance leave 10% for each wire crossing, and ``rst_ni`` has recovery and
+removal checks from the resizer on and in the final timing, with no false path
+or disabled arc anywhere in the flow. No boundary path was found that cannot
+fit its budget, but the layouts of ``gpf_pf_arbiter``, ``gpf_regionizer`` and
+the assembly had not been placed. The faults below are open and go to the
+owners of the files.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Shown by
+   * - L1
+     - A block with negative hold slack at the slow corner, or negative setup
+       slack at the fast corner, passes ``make pnr``. ``scripts/pnr.sh`` times
+       setup (and recovery) only at WC and hold (and removal) only at BC, but
+       the requirements ask for no negative setup or hold slack at both
+       corners.
+     - medium
+     - Time both checks at both corners and fail on any negative slack.
+       Open.
+     - ``make pnr`` (``sta_<block>_WC.log`` holds only the setup result)
+   * - L2
+     - The routed timing passes when no path is constrained. With ``clk_i``
+       misspelt in a copy of the SDC, ``scripts/sta.tcl`` on the routed trial
+       PE prints a setup slack of 1.0e42 ps, which ``scripts/pnr_report.py``
+       reads as met.
+     - medium
+     - Report unconstrained endpoints and a missing clock in ``sta.tcl``,
+       and fail on either, or on a slack above the period. Open.
+     - ``scripts/sta.tcl`` with a broken copy of the SDC
+   * - L3
+     - A wire that drives only an output port is never counted as
+       unannotated, because the check counts a net only when it has an input
+       pin, and a port is not a pin. A block output wire without parasitics
+       therefore passes.
+     - low
+     - Count a net that reaches a port as well. Open.
+     - ``scripts/sta.tcl`` (a port net of the trial PE has one pin, an
+       output)
+   * - L4
+     - The register-file macros have one typical timing view (a fixed 218 ps
+       clock-to-output and 50 ps setup and hold), and ``syn/config.mk`` reads
+       it at both corners. Macro paths in ``gpf_regionizer``,
+       ``gpf_pf_arbiter`` and the assembly are timed at neither real corner.
+     - low
+     - The PDK has no other view. State it in the layout notes and the known
+       issues. Open.
+     - ``syn/config.mk`` (the macro libraries in both corner lists)
+   * - L5
+     - The interface specification gives no port timing, yet the SDC assumes
+       inputs (with the deassertion of ``rst_ni``) arrive by 20% of the
+       period, outputs are sampled from 40%, the APB read has 20% each way,
+       and inputs hold for 2%. An integrator cannot check these from the
+       specification.
+     - medium
+     - Add a port timing table to the interface specification with the
+       figures of the SDC. Open.
+     - Reading of the specification (Clock and reset, Ports)
+   * - L6
+     - ``prdata_o`` of ``gpf_regs`` also depends without a register on
+       ``locked_i`` and ``expected_bx_i`` (the STATUS and EXPECTED_BX reads),
+       a third unregistered path that the layout notes do not name. It gets
+       the default input budget and the APB output budget, which leaves 30%
+       of the period inside the block.
+     - low
+     - Name it in the layout notes. It is not the worst path of the placed
+       block, so the SDC can stay. Open.
+     - ``make pnr BLOCK=gpf_regs`` (report ``3_detailed_place.rpt``, worst
+       path ``paddr_i`` to ``prdata_o`` at +272.6 ps)
+   * - L7
+     - ``make pnr`` reruns a step only when the RTL, the SDC or a library
+       changed. After a change of ``syn/config.mk``, ``unbuffered_reset.tcl``
+       or ``pdn_top.tcl`` the old results stay, and the figures mix
+       versions. The ``gpf_sorter`` layout in progress was floorplanned with
+       the first ``unbuffered_reset.tcl``, so its floorplan report times
+       recovery and removal, while that of ``gpf_puppi_cone`` does not.
+     - low
+     - Remove the block's results before a run, or make the flow files
+       dependencies of the first step. Open.
+     - ``make pnr BLOCK=gpf_sorter`` (report ``2_floorplan_final.rpt``)
