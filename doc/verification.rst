@@ -796,3 +796,25 @@ suite.
      - The flow's abstract writes one model per corner, but its BC model came
        out with the WC delays (242 ps against 120 ps from OpenSTA at BC alone
        on one output). ``make pnr`` writes both models from OpenSTA itself.
+   * - Layout checks at one corner each
+     - ``make pnr`` times setup and recovery only at WC and hold and removal
+       only at BC (design review L1).
+   * - Unconstrained timing passes
+     - A routed timing run with no constrained path reports a slack of
+       1.0e42 ps, and ``make pnr`` takes it as met (design review L2).
+   * - Port wires outside the parasitics check
+     - A wire that drives only an output port is not counted when parasitics
+       are missing (design review L3).
+   * - Register-file macros in one view
+     - The macros have one typical timing view, read at both corners (design
+       review L4).
+   * - Port timing not specified
+     - The interface specification gives none of the port delays that the
+       SDC assumes (design review L5).
+   * - Status reads unregistered
+     - ``prdata_o`` of ``gpf_regs`` follows ``locked_i`` and
+       ``expected_bx_i`` without a register, and the layout notes do not name
+       this path (design review L6).
+   * - Stale layout steps
+     - ``make pnr`` keeps old results after a change of the flow
+       configuration or its hook scripts (design review L7).
