@@ -240,11 +240,13 @@ owners of the files.
        slack at the fast corner, passes ``make pnr``. ``scripts/pnr.sh`` times
        setup (and recovery) only at WC and hold (and removal) only at BC, but
        the requirements ask for no negative setup or hold slack at both
-       corners.
+       corners. The unchecked corner can be the tighter one. On the routed
+       trial PE the hold slack is +10.5 ps at WC against +32.2 ps at BC.
      - medium
      - Time both checks at both corners and fail on any negative slack.
        Open.
-     - ``make pnr`` (``sta_<block>_WC.log`` holds only the setup result)
+     - ``make pnr`` (``sta_<block>_WC.log`` holds only the setup result),
+       ``scripts/sta.tcl`` at WC with the hold check
    * - L2
      - The routed timing passes when no path is constrained. With ``clk_i``
        misspelt in a copy of the SDC, ``scripts/sta.tcl`` on the routed trial
