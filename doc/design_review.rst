@@ -210,10 +210,10 @@ to the old ones for every slice number from 0 to 3. The rest of the change is
 the port, the tie-off in ``gpf_top`` and its assertions. It adds no flop, and
 the tie-off is a constant, so reset behaviour and X sources are unchanged.
 ``test_puppi`` compares each slice's sum with the model, and it passes. At the
-top level the weight unit only adds the four sums, so a tie-off that repeats a
-slice number changes the weights in the full-occupancy frame tests, while an
-exchange of two slice numbers is harmless. The top-level tests were not run
-for this review.
+top level the weight unit only adds the four sums. A tie-off that repeats a
+slice number would change weights that the full-occupancy frame tests compare
+bit for bit, while an exchange of two slice numbers is harmless. The top-level
+tests were not run for this review, and no such fault was planted there.
 
 Every block output is driven by a flop, except ``prdata_o`` and ``pslverr_o``
 of ``gpf_regs``. ``commit_take_o`` is not a block output, because the cadence
