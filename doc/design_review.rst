@@ -221,9 +221,11 @@ is laid out flat in the assembly. The block port budgets add up as stated
 (block output by 20%, block input at 40%), the APB budgets at the block and at
 the instance leave 10% for each wire crossing, and ``rst_ni`` has recovery and
 removal checks from the resizer on and in the final timing, with no false path
-or disabled arc anywhere in the flow. No boundary path was found that cannot
-fit its budget, but the layouts of ``gpf_pf_arbiter``, ``gpf_regionizer`` and
-the assembly had not been placed. The faults below are open and go to the
+or disabled arc anywhere in the flow. No block input was found that cannot
+reach its flops within its budget. ``gpf_pf_arbiter`` and ``gpf_regionizer``
+were timed only after global placement, before the resizer buffers their
+high-fanout nets, and the assembly has not been placed, so the paths through
+the flat units are not yet timed. The faults below are open and go to the
 owners of the files.
 
 .. list-table::
