@@ -288,7 +288,7 @@ owners of the files.
      - Reading of the specification (Clock and reset, Ports)
    * - L6
      - ``prdata_o`` of ``gpf_regs`` also depends without a register on
-       ``locked_i`` and ``expected_bx_i`` (the STATUS and EXPECTED_BX reads),
+       ``locked_i`` and ``expected_bx_i`` (the ``STATUS`` and ``EXPECTED_BX`` reads),
        a third unregistered path that the layout notes do not name. It gets
        the default input budget and the APB output budget, which leaves 30%
        of the period inside the block.
