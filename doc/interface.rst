@@ -109,6 +109,44 @@ The links are numbered 0 (tracks), 1 (hadronic), 2 (electromagnetic) and
 3 (muons). The input links have no ``tkeep`` or ``tstrb``. Every beat carries
 eight valid bytes.
 
+Port timing
+~~~~~~~~~~~
+
+Every port is timed against the rising edge of ``clk_i`` at 3,125 ps. Every
+output except ``prdata_o`` and ``pslverr_o`` comes straight from a flop. These
+two answer in the APB access phase from ``paddr_i`` and the other APB inputs
+without a register, so the APB master and the read decode share the period.
+The layout constraints (``make pnr``) assume the figures below, in picoseconds
+after the edge, and the integrator's logic and wires must meet them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Ports
+     - Input valid by
+     - Input held until
+     - Output valid by
+     - Output held until
+   * - Links, output lane, ``pready_o``, ``rst_ni``
+     - 625
+     - 62
+     - 1,250
+     - 0
+   * - APB inputs
+     - 625
+     - 62
+     -
+     -
+   * - ``prdata_o``, ``pslverr_o``
+     -
+     -
+     - 2,500
+     - 0
+
+An output can change as early as the edge itself, so any hold margin at the
+receiving flop must come from the integrator's own wiring or clock tree.
+
 Input links
 -----------
 
