@@ -284,7 +284,7 @@ owners of the files.
        specification.
      - medium
      - Add a port timing table to the interface specification with the
-       figures of the SDC. Open.
+       figures of the SDC. Fixed (interface specification, Port timing).
      - Reading of the specification (Clock and reset, Ports)
    * - L6
      - ``prdata_o`` of ``gpf_regs`` also depends without a register on
@@ -294,7 +294,7 @@ owners of the files.
        of the period inside the block.
      - low
      - Name it in the layout notes. It is not the worst path of the placed
-       block, so the SDC can stay. Open.
+       block, so the SDC can stay. Fixed (layout notes, Port budgets).
      - ``make pnr BLOCK=gpf_regs`` (report ``3_detailed_place.rpt``, worst
        path ``paddr_i`` to ``prdata_o`` at +272.6 ps)
    * - L7

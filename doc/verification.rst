@@ -808,13 +808,6 @@ suite.
    * - Register-file macros in one view
      - The macros have one typical timing view, read at both corners (design
        review L4).
-   * - Port timing not specified
-     - The interface specification gives none of the port delays that the
-       SDC assumes (design review L5).
-   * - Status reads unregistered
-     - ``prdata_o`` of ``gpf_regs`` follows ``locked_i`` and
-       ``expected_bx_i`` without a register, and the layout notes do not name
-       this path (design review L6).
    * - Stale layout steps
      - ``make pnr`` keeps old results after a change of the flow
        configuration or its hook scripts (design review L7).
