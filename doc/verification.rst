@@ -609,11 +609,11 @@ elaboration.
 
    * - Uncovered point
      - Reason
-   * - ``gpf_puppi_cone.sv`` line 77, the ``rmin_sq == 0`` arm of the reset
+   * - ``gpf_puppi_cone.sv`` line 76, the ``rmin_sq == 0`` arm of the reset
        value
      - Shown unreachable. The condition reads the constant reset value of
        ``rmin_sq``, which is not zero. The same test on the committed value
-       (line 80) is covered.
+       (line 79) is covered.
 
 We know of these limits of the measurement:
 
@@ -627,10 +627,11 @@ We know of these limits of the measurement:
 - The rule finds checker code by its text. Checker logic written outside the
   macros, the assertion statements and the ``SYNTHESIS`` and ``FORMAL`` regions
   counts as RTL.
-- The run took 1,543 s of wall time with three pytest workers on a shared,
-  fully loaded machine (``JOBS=3 make coverage``), and 1,572 s with two
-  workers pinned to two cores (``taskset -c 6,7 env JOBS=2 make coverage``).
-  ``puppi_accuracy`` alone takes about 750 s of it.
+- The last run took 1,398 s of wall time with two pytest workers on a shared
+  machine under a load average of about 20 (``JOBS=2 make coverage``), and
+  ``puppi_accuracy`` alone took 539 s of it. Earlier runs took 1,543 s with
+  three workers (``JOBS=3``) and 1,572 s with two workers pinned to two
+  cores, with about 750 s for ``puppi_accuracy``.
 
 Planned work
 ------------
