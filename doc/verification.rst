@@ -687,22 +687,21 @@ suite.
        place of ``< 0``, and the two branches agree at 0. In M43 the EM
        subtraction tests ``pt >= pt_em`` in place of ``pt > pt_em``, and both
        branches give 0 at equality.
+   * - CI run time
+     - The five CI targets took about 43 minutes in all at ``JOBS=2`` on a
+       shared, loaded machine, against the half hour aimed at. ``make
+       coverage`` alone took 23 minutes, so the suite also misses the ten
+       minutes aimed at for lint, test and elaboration. ``puppi_accuracy``
+       and the five ``puppi_range_*`` runs take about 19 minutes of worker
+       time.
    * - Balance of the fault table
      - 17 of the 50 rows sit in control logic. The first 30 rows held 17
        control lines, and rows are only added. The 20 later rows were drawn
-       from arithmetic on data, so half and half would need 16 more control
-       rows (66 in all).
-   * - Fault table above 48 rows
-     - The table was to grow to 48 rows with at least 24 faults on
-       value-carrying arithmetic in the PUPPI cone, weight and reciprocal,
-       the track sums, the neutral cut, the E/p window, the packer and the
-       CRC. Only 4 of the first 30 rows are such lines (M17, M32 to M34), so
-       18 added rows gave 22. Two more were drawn (M53 in the weight unit's
-       band compare, M54 in the packer's z0 saturation), and the table holds
-       50 rows with 24 arithmetic faults. M35 left the table when the cone's
-       slice moved to a port and rewrote its line, and M55 was drawn in its
-       place. The draw takes them from its ``arith`` kind (an add, subtract, shift or compare on data, outside
-       reset branches, counters and lines that name control state).
+       from the ``arith`` kind (an add, subtract, shift or compare on data,
+       outside reset branches, counters and lines that name control state),
+       so half and half would need 16 more control rows (66 in all). M35 left
+       the table when the cone's slice moved to a port and rewrote its line,
+       and M55 was drawn in its place.
    * - Accuracy at a small RMS
      - The accuracy target is claimed over the median and RMS ranges of the
        specification. It is met at the reset PUPPI registers
@@ -721,18 +720,19 @@ suite.
        median.
    * - Bands in the accuracy runs
      - The range runs write one median and one RMS to all four bands and
-       place the region so that neutrals fall in bands 0, 1 and 2. They do
-       not exercise band 3, and a band that read another band's registers
-       would pass them.
+       place the region so that neutrals fall in bands 0, 1 and 2, and every
+       neutral of ``puppi_accuracy`` falls in band 0. No accuracy run
+       exercises band 3, and a band that read another band's registers would
+       pass the range runs.
    * - PUPPI cone slice above the cell budget
      - Each ``gpf_puppi_cone`` slice synthesizes to about 34,800 cells against
        the plan's 30,000. The eight 512-entry reciprocal lookups take about
        4,800 of them.
    * - Time-zero clock edge in unit testbenches
      - With random initial values a unit testbench can see a clock edge at
-       time 0 with ``rst_ni`` high. The linkers guard their checks with
-       ``GPF_CHECK_RESET``, and the other units rely on their testbenches
-       holding reset first.
+       time 0 with ``rst_ni`` high. The linkers, the track claim and the link
+       receiver guard their checks with ``GPF_CHECK_RESET``, and the other
+       units rely on their testbenches holding reset first.
    * - ``$past`` in Verilator
      - In the front testbench, ``$past`` of a combinational expression of the
        cadence strobes (the missing rule at event cycle 8) read 0 while a
@@ -747,7 +747,9 @@ suite.
        applies reset only in the first cycle, so a reset in traffic is not
        proved there. The receiver proof assumes the cadence contract and
        admits crossing numbers above 3563. The snapshot comparison of the
-       register proof exists only in its harness.
+       register proof, and the header view and object data of the receiver
+       proof, exist only in their harnesses and have no concurrent assertion
+       in simulation.
    * - COMMIT one cycle before phase 0
      - A COMMIT written with nothing in flight, one cycle before an event's
        phase 0, is applied at once rather than taken as that event's token.
