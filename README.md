@@ -57,17 +57,41 @@ known issues in [doc/verification.rst](doc/verification.rst). Software includes
 
 ## Measured results
 
+Release 1.0 is the layout release. It contains every feature of the
+requirements, and none of the known issues corrupts data or hangs the block.
+The routed layout figures and the gate-level test are still open. These
+targets are missed:
+
+- The CI run took about 43 minutes at `JOBS=2` against the half hour aimed
+  at. `make coverage` alone took 23 minutes, so the ten minutes aimed at for
+  lint, test and elaboration are missed as well.
+- Half of the faults should sit in control logic, but 17 of the 50 rows do.
+  The first 30 rows held 17, and the 20 rows added later were drawn from
+  arithmetic on data.
+- The receiver proof checks the header view and the object data only in its
+  harness, so these two properties have no concurrent assertion in
+  simulation.
+- Each PUPPI cone slice synthesizes to 34,808 cells against the plan's budget
+  of about 30,000.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Latency, first input word to frame header | at most 320 cycles, same for every event | 256 on every event | `make test` (`test_top_stream`, `test_top_neutral`, `test_top_puppi`) |
 | Throughput, full occupancy, no input stall | 1,000 events at 48 cycles | 1,000 events, tready never low, one frame per 48 cycles, with every candidate class | `make test` (`full_occupancy_1000`, `full_physics_1000`, `puppi_full_occupancy`) |
 | Frames bit-exact against the reference model, CRC against zlib | every frame | every frame of every top-level test | `make test` |
+| Order and conservation | pt non-increasing with the stated tie-break, emitted + truncated + suppressed = built | every frame of every top-level test (NumPy lexsort on pt and id, the input index through the model) | `make test` |
+| Corner cases of the requirements | each one bit-exact | all pass: ties at the cut (`truncation_ties`), halo and phi wrap (`halo_edges`, `phi_wrap`), empty after full (`empty_after_full`), pt past the range (`pt_out_of_range`, `neutral_pt_range`), truncated input (`truncated_each_link`), threshold rewritten mid-run (`commit_mid_run`) | `make test` |
+| Reset | reset in traffic, an access in the first cycle after reset, random initial state | all pass (`reset_mid_traffic`, `apb_read_first_cycle`, `apb_write_first_cycle`, `link_header_first_cycle`, `random_initial_state`) | `make test` |
 | PUPPI weight within 2/256 of float64 | at least 99% of neutrals | 100% of 11,233 neutrals (8,221 read from frames, 3,012 from the model where no word is sent), no miss | `make test` (`puppi_accuracy`) |
 | PUPPI accuracy across the stated median (640 to 1,920) and RMS (256 to 1,024) range | at least 99% of neutrals at each edge and the middle | 100% at all five settings, 2,449 neutrals each, no miss | `make test` (`puppi_range_*`) |
-| One-line RTL faults caught | every fault killed or proved equivalent, at most two waived | 50 faults (24 on arithmetic that carries values): 42 killed, 6 proved equivalent by eqy, 2 waived (M14, M31) | `make mutants` |
+| One-line RTL faults caught | at least 30, half in control logic, each killed or proved equivalent, at most two waived | 50 faults, 17 in control logic and 24 on arithmetic that carries values: 42 killed, 6 proved equivalent by eqy, 2 waived (M14, M31) | `make mutants` |
 | Sorter order and conservation, one frame per cadence | proved at 4 slots and 6 inputs, and at a small frame | full proofs (sorter depth 12, framer depth 16 and unbounded PDR) | `make formal` |
-| Track claim, register commit, link receiver | proved at small sizes | full proofs (track claim at 4 objects and 8 tracks, k-induction depth 17; commit token depth 3; receiver at every link size, depth 4), with reachability covers | `make formal` |
-| Line and branch coverage | 90% per unit, 95% for the instance | 100% line in every unit; 100% branch except the PUPPI cone at 97.2% (one unreachable arm); instance 100% line, 99.8% branch | `make coverage` |
+| Track claim, register commit, link receiver | proved at small sizes | full proofs (track claim at 4 objects and 8 tracks with k-induction depth 17, commit token at depth 3, receiver at every link size at depth 4), with reachability covers | `make formal` |
+| Lint of the simulation and synthesis builds | Verilator `-Wall` and slang clean, every waiver with a reason | clean on both builds, two waivers with reasons | `make lint` |
+| Elaboration | no latch, combinational loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
+| Gate-level netlist | one top-level test passes, every control output known after reset from X | not run | `make gls` |
+| CI run time | about 30 minutes, about 10 for lint, test and elaboration | about 43 minutes at `JOBS=2` on a shared, loaded machine: lint 14 s, coverage 23 min, elaboration 30 s, faults about 14 min, proofs 5 min | `make lint coverage elab mutants formal` |
+| Line and branch coverage | 90% per unit, 95% for the instance | 100% line in every unit, 100% branch except the PUPPI cone at 97.2% (one unreachable arm), instance 100% line and 99.8% branch | `make coverage` |
 | Functional cover points | every point reached | 81 of 81 | `make coverage` |
 | Setup slack at the slow corner (WC), 320 MHz, after routing | at least 0 | not measured (layout not finished); +1,414 ps on the synthesized netlist with an ideal clock | `make pnr`, `make synth` |
 | Hold slack at the fast corner (BC), after routing | at least 0 | not measured (layout not finished); +1.3 ps on the synthesized netlist with an ideal clock | `make pnr`, `make synth` |
