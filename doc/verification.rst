@@ -725,9 +725,9 @@ suite.
        exercises band 3, and a band that read another band's registers would
        pass the range runs.
    * - PUPPI cone slice above the cell budget
-     - Each ``gpf_puppi_cone`` slice synthesizes to about 34,800 cells against
-       the plan's 30,000. The eight 512-entry reciprocal lookups take about
-       4,800 of them.
+     - Each ``gpf_puppi_cone`` slice synthesizes to about 34,800 cells
+       (``make synth``) against the plan's 30,000. The eight 512-entry
+       reciprocal lookups take about 4,800 of them.
    * - Time-zero clock edge in unit testbenches
      - With random initial values a unit testbench can see a clock edge at
        time 0 with ``rst_ni`` high. The linkers, the track claim and the link
@@ -767,10 +767,13 @@ suite.
        The model's counter bank is replaced for that test so that the preload
        enters as one increment.
    * - Hold margin before clock tree
-     - The hold slack at the fast corner is +1.3 ps on the synthesized netlist
-       with an ideal clock, and 0.0 ps on the input ports that feed register-file
-       macros when the arbiter and the weight unit are synthesized alone. The
-       real figure comes with the clock tree.
+     - The hold slack at the fast corner is +1.3 ps on the synthesized
+       instance with an ideal clock (``make synth``), from a run before the
+       block port budgets. With the current SDC the arbiter synthesized alone
+       keeps +4.2 ps, on a flop that drives the read address of a
+       register-file macro (library hold 50 ps), and the weight unit alone
+       +16.3 ps, on an input port that drives a macro's write data (``make
+       synth TOP=<unit>``). The real figure comes with the clock tree.
    * - Layout not finished
      - Only ``gpf_sorter`` and ``gpf_puppi_cone`` have been placed, and
        their detailed routes have not finished yet. The other five blocks and
