@@ -12,10 +12,9 @@ create_clock -name clk_i -period $clk_period $clk_port
 # leave by 20%, which is an output delay of 80%. At the instance ports an input
 # arrives at 20% and an output must leave by 40%, which leaves 20% for the wires
 # between a port and a block pin.
-# Minimum delays assume that a neighbour's clock tree is about as deep as our
-# own, so its flops launch no earlier than 2% of the period (62 ps) after the
-# ideal edge. Outputs are held only past the ideal edge, because a block's own
-# clock tree already delays them. The assembly times the real boundary paths.
+# An input holds for at least 2% of the period (62 ps) after its launching
+# edge, and an output may change right at its capturing edge. The assembly
+# times the real boundary paths.
 set design [current_design]
 set inputs [delete_from_list [all_inputs] $clk_port]
 set outputs [all_outputs]
@@ -29,10 +28,27 @@ if {$design eq "gpf_top"} {
 set input_min [expr {0.02 * $clk_period}]
 set output_min 0
 
-set_input_delay -max $input_max -clock clk_i $inputs
-set_input_delay -min $input_min -clock clk_i $inputs
-set_output_delay -max $output_max -clock clk_i $outputs
-set_output_delay -min $output_min -clock clk_i $outputs
+# NEIGHBOUR CLOCK
+# A neighbouring block launches and captures on a clock tree of its own, 120
+# to 300 ps deep in our blocks after CTS. Block ports are timed against a
+# virtual clock whose source latency is the shallowest of these trees, 4% of
+# the period, so that our own tree does not use up the port budget. Against
+# the ideal edge every block input needed hold buffers as deep as the whole
+# tree. One latency serves setup and hold, because a range would be read as
+# on-chip variation and hold every output for the deepest tree. The instance
+# ports keep the edge of clk_i at the port.
+if {$design eq "gpf_top"} {
+  set port_clock clk_i
+} else {
+  set port_clock clk_neighbour
+  create_clock -name $port_clock -period $clk_period
+  set_clock_latency -source [expr {0.04 * $clk_period}] [get_clocks $port_clock]
+}
+
+set_input_delay -max $input_max -clock $port_clock $inputs
+set_input_delay -min $input_min -clock $port_clock $inputs
+set_output_delay -max $output_max -clock $port_clock $outputs
+set_output_delay -min $output_min -clock $port_clock $outputs
 
 # APB ACCESS PHASE
 # prdata_o and pslverr_o answer in the access phase from paddr_i and the other
@@ -42,8 +58,8 @@ set apb_inputs [get_ports -quiet {paddr_i* psel_i penable_i pwrite_i pwdata_i* p
 set apb_outputs [get_ports -quiet {prdata_o* pslverr_o}]
 if {[llength $apb_outputs] > 0} {
   set apb_share [expr {$design eq "gpf_top" ? 0.2 : 0.3}]
-  set_input_delay -max [expr {$apb_share * $clk_period}] -clock clk_i $apb_inputs
-  set_output_delay -max [expr {$apb_share * $clk_period}] -clock clk_i $apb_outputs
+  set_input_delay -max [expr {$apb_share * $clk_period}] -clock $port_clock $apb_inputs
+  set_output_delay -max [expr {$apb_share * $clk_period}] -clock $port_clock $apb_outputs
 }
 
 # COMMIT DECISION
@@ -52,11 +68,11 @@ if {[llength $apb_outputs] > 0} {
 # at 70%, which leaves 30% for the commit_now_d logic there.
 set take_output [get_ports -quiet commit_take_o]
 if {[llength $take_output] > 0} {
-  set_output_delay -max [expr {0.35 * $clk_period}] -clock clk_i $take_output
+  set_output_delay -max [expr {0.35 * $clk_period}] -clock $port_clock $take_output
 }
 set take_input [get_ports -quiet commit_take_i]
 if {[llength $take_input] > 0} {
-  set_input_delay -max [expr {0.7 * $clk_period}] -clock clk_i $take_input
+  set_input_delay -max [expr {0.7 * $clk_period}] -clock $port_clock $take_input
 }
 
 # PORT ELECTRICAL
