@@ -793,11 +793,12 @@ suite.
        macro halo and the per-corner block models have not been through the
        flow. A block instance in ``gpf_top`` must take no parameters, because
        the flow replaces the block by its timing model.
-   * - Hold budget at block outputs
-     - A block input takes a 2% hold credit for the neighbour's clock tree,
-       but a block output is held only past the ideal edge. The budget is
-       therefore met only where the launching block's own clock tree is at
-       least that deep, which the assembly must confirm.
+   * - One latency for every neighbour
+     - Block ports are timed against a neighbour clock 125 ps behind the edge
+       of ``clk_i``, the shallowest block tree seen. A neighbour with a deeper
+       tree (up to 295 ps at WC) launches later, so input setup at the block
+       is optimistic by up to 170 ps and input hold pessimistic by as much.
+       The assembly must confirm the real boundary paths.
    * - Flow timing model at the fast corner
      - The flow's abstract writes one model per corner, but its BC model came
        out with the WC delays (242 ps against 120 ps from OpenSTA at BC alone
