@@ -1,20 +1,66 @@
 #!/usr/bin/env python3
 
+import gzip
 import re
 import sys
 from pathlib import Path
+
+CLOCK_PERIOD = 3125.0
+CORNER_TAGS = {"WC": "SS", "BC": "FF"}
+CHECKS = {"WC": "max", "BC": "min"}
 
 FIELDS = [
     ("setup WNS WC (ps)", "setup_wns"),
     ("setup TNS WC (ps)", "setup_tns"),
     ("hold WNS BC (ps)", "hold_wns"),
     ("hold TNS BC (ps)", "hold_tns"),
+    ("hold WNS WC (ps)", "hold_wns_wc"),
+    ("setup WNS BC (ps)", "setup_wns_bc"),
+    ("recovery WNS WC (ps)", "recovery_wc"),
+    ("removal WNS BC (ps)", "removal_bc"),
+    ("removal WNS WC (ps)", "removal_wc"),
+    ("reset endpoints", "reset_endpoints"),
+    ("unconstrained endpoints", "unconstrained"),
+    ("wires without parasitics", "unannotated"),
+    ("check_setup warnings", "check_setup"),
+    ("max slew WC/BC", "slew"),
+    ("max capacitance WC/BC", "capacitance"),
+    ("max fanout WC/BC", "fanout"),
     ("cells", "cells"),
     ("area (um2)", "area"),
     ("utilization (%)", "utilization"),
     ("DRC", "drc"),
+    ("antenna nets", "antenna"),
     ("run time (min)", "minutes"),
     ("peak memory (GB)", "memory"),
+]
+
+NUMBER = r"-?[0-9]+\.[0-9]"
+
+# Every line of an OpenSTA log of scripts/sta.tcl must match one of these
+STA_LINES = {
+    "library": r"LIBRARY (\S+)",
+    "spef": r"SPEF (\S+)",
+    "propagated": r"PROPAGATED (\S+) ([01])",
+    "unannotated": r"UNANNOTATED (\d+)",
+    "endpoints": r"ENDPOINTS (\d+)",
+    "unconstrained": r"UNCONSTRAINED (\d+)",
+    "check_setup": r"CHECK_SETUP (\d+)",
+    "slew": r"SLEW (\d+)",
+    "capacitance": r"CAPACITANCE (\d+)",
+    "fanout": r"FANOUT (\d+|none)",
+    "recovery": rf"ASYNC (WC|BC) recovery ({NUMBER}) ({NUMBER}) (\d+)",
+    "removal": rf"ASYNC (WC|BC) removal ({NUMBER}) ({NUMBER}) (\d+)",
+    "other": rf"OTHER (WC|BC) (max|min) ({NUMBER}) ({NUMBER})",
+    "result": rf"RESULT (WC|BC) (max|min) ({NUMBER}) ({NUMBER})",
+}
+STA_DETAILS = [
+    r"unannotated: \S+",
+    r"unconstrained: \S+",
+    r"setup check: .*",
+    # The platform's cell libraries carry a timing group on an output pin,
+    # which the flow itself suppresses
+    r"Warning 1212: \S+\.lib(\.gz)? line \d+, timing group from output port\.",
 ]
 
 
@@ -35,23 +81,195 @@ def last_match(pattern, text, path, what):
     return matches[-1]
 
 
-def sta_result(work, block, corner, check):
-    path = work / f"sta_{block}_{corner}.log"
-    text = read(path)
-    lines = [line for line in text.splitlines() if line.startswith("RESULT ")]
-    if len(lines) != 1:
-        raise ReportError(f"{path} has {len(lines)} RESULT lines, expected one")
-    match = re.fullmatch(rf"RESULT {corner} {check} (-?[0-9.]+) (-?[0-9.]+)", lines[0])
-    if not match:
-        raise ReportError(f"{path}: cannot parse '{lines[0]}'")
+def slack(text, path):
+    value = float(text)
+    # OpenSTA gives a huge slack when no path is timed at all
+    if abs(value) > 10 * CLOCK_PERIOD:
+        raise ReportError(f"{path}: slack {text} ps means nothing was timed")
+    return value
 
-    # Every wire of the routed netlist must carry extracted parasitics
-    missing = re.findall(r"^UNANNOTATED (\d+)$", text, re.MULTILINE)
-    if len(missing) != 1:
-        raise ReportError(f"{path} has no count of unannotated wires")
-    if int(missing[0]) != 0:
-        raise ReportError(f"{path}: {missing[0]} driven wires have no extracted parasitics")
-    return float(match.group(1)), float(match.group(2))
+
+def sta_log(work, block, corner):
+    path = work / f"sta_{block}_{corner}.log"
+    found = {key: [] for key in STA_LINES}
+    for line in read(path).splitlines():
+        for key, pattern in STA_LINES.items():
+            match = re.fullmatch(pattern, line)
+            if match:
+                found[key].append(match.groups())
+                break
+        else:
+            if not any(re.fullmatch(pattern, line) for pattern in STA_DETAILS):
+                raise ReportError(f"{path}: cannot parse '{line}'")
+    for key, values in found.items():
+        if key != "library" and len(values) != 1:
+            raise ReportError(f"{path} has {len(values)} {key} lines, expected one")
+    if not found["library"]:
+        raise ReportError(f"{path} lists no libraries")
+    return path, {key: values if key == "library" else values[0]
+                  for key, values in found.items()}
+
+
+def check_libraries(path, corner, libraries):
+    # A library of the other corner must never be loaded. Libraries without a
+    # corner in their name (the platform's register file macros) serve both.
+    shared = []
+    for (library,) in libraries:
+        name = Path(library).name
+        tags = re.findall(r"_(SS|FF|TT)_", name) + re.findall(r"_(WC|BC)\.lib$", name)
+        if not tags:
+            shared.append(name)
+        elif any(tag not in (corner, CORNER_TAGS[corner]) for tag in tags):
+            raise ReportError(f"{path}: {corner} timing read {name}")
+    return shared
+
+
+def sta_figures(work, block, corner):
+    path, lines = sta_log(work, block, corner)
+    check = CHECKS[corner]
+    other = "min" if check == "max" else "max"
+    shared = check_libraries(path, corner, lines["library"])
+
+    if lines["result"][:2] != (corner, check) or lines["other"][:2] != (corner, other):
+        raise ReportError(f"{path} times the wrong corner or check")
+    for key in ("recovery", "removal"):
+        if lines[key][0] != corner:
+            raise ReportError(f"{path} gives {key} of the wrong corner")
+    if lines["propagated"][1] != "1":
+        raise ReportError(f"{path}: clock {lines['propagated'][0]} is ideal")
+
+    counts = {key: int(lines[key][0]) for key in
+              ("unannotated", "endpoints", "unconstrained", "check_setup", "slew", "capacitance")}
+    if counts["endpoints"] == 0:
+        raise ReportError(f"{path} found no endpoints")
+    recovery_endpoints = int(lines["recovery"][3])
+    removal_endpoints = int(lines["removal"][3])
+    if recovery_endpoints == 0 or recovery_endpoints != removal_endpoints:
+        raise ReportError(f"{path}: reset pins timed for recovery {recovery_endpoints}, "
+                          f"for removal {removal_endpoints}")
+
+    return {
+        check: (slack(lines["result"][2], path), float(lines["result"][3])),
+        other: (slack(lines["other"][2], path), float(lines["other"][3])),
+        "recovery": slack(lines["recovery"][1], path),
+        "removal": slack(lines["removal"][1], path),
+        "reset_endpoints": recovery_endpoints,
+        "fanout": lines["fanout"][0],
+        "shared": shared,
+        **counts,
+    }
+
+
+def liberty_groups(text, path):
+    """Nested (kind, argument, attributes, children) groups of a Liberty file."""
+    text = re.sub(r"/\*.*?\*/", "", text, flags=re.DOTALL).replace("\\\n", "")
+    tokens = re.finditer(r'\s*(?:(\w+)\s*\(([^)]*)\)\s*(\{|;)|(\w+)\s*:\s*("[^"]*"|[^;]*);|(\}))',
+                         text)
+    root = ("root", "", {}, [])
+    stack = [root]
+    position = 0
+    for token in tokens:
+        if token.start() != position:
+            raise ReportError(f"{path}: cannot parse '{text[position:position + 60].strip()}'")
+        position = token.end()
+        group, argument, opening, attribute, value, closing = token.groups()
+        if closing:
+            if len(stack) == 1:
+                raise ReportError(f"{path}: unbalanced braces")
+            stack.pop()
+        elif attribute:
+            stack[-1][2][attribute] = value.strip().strip('"')
+        elif opening == "{":
+            child = (group, argument.strip().strip('"'), {}, [])
+            stack[-1][3].append(child)
+            stack.append(child)
+        else:
+            stack[-1][2][group] = argument
+    if text[position:].strip() or len(stack) != 1:
+        raise ReportError(f"{path}: file ends inside a group")
+    return root
+
+
+def model_arcs(path):
+    library = [group for group in liberty_groups(read(path), path)[3] if group[0] == "library"]
+    if len(library) != 1:
+        raise ReportError(f"{path} has no library group")
+    arcs = {}
+
+    def walk(group, pin):
+        kind, argument, attributes, children = group
+        if kind == "pin":
+            pin = argument
+        if kind == "timing":
+            for table in children:
+                values = re.findall(r"-?[0-9.]+(?:[eE][-+]?[0-9]+)?", table[2].get("values", ""))
+                key = (pin, attributes.get("related_pin"), attributes.get("timing_type"), table[0])
+                arcs[key] = [float(value) for value in values]
+        for child in children:
+            walk(child, pin)
+
+    walk(library[0], None)
+    if not arcs:
+        raise ReportError(f"{path} has no timing arcs")
+    return library[0][2], arcs
+
+
+def nominal(library):
+    opener = gzip.open if library.endswith(".gz") else open
+    with opener(library, "rt", errors="replace") as stream:
+        head = stream.read(20000)
+    match = re.search(r"nom_voltage\s*:\s*([0-9.]+)", head)
+    if not match:
+        raise ReportError(f"{library} has no nominal voltage")
+    return float(match.group(1))
+
+
+def check_models(work, block, libraries):
+    """The two timing models of the block hold the delays of their own corner."""
+    models = {}
+    for corner in ("WC", "BC"):
+        path = work / "abstract" / f"{block}_{corner}.lib"
+        attributes, arcs = model_arcs(path)
+        cells = [library for (library,) in libraries[corner] if "_SEQ_" in Path(library).name]
+        if not cells:
+            raise ReportError(f"{corner} timing read no flop library")
+        if abs(float(attributes.get("nom_voltage", "nan")) - nominal(cells[0])) > 1e-6:
+            raise ReportError(f"{path}: nominal voltage is not that of {Path(cells[0]).name}")
+        models[corner] = (path, arcs)
+    (worst_path, worst), (best_path, best) = models["WC"], models["BC"]
+    if worst.keys() != best.keys():
+        raise ReportError(f"{worst_path} and {best_path} have different arcs")
+    if not any(key[0] == "rst_ni" and key[2] == "setup_rising" for key in worst) or \
+            not any(key[0] == "rst_ni" and key[2] == "hold_rising" for key in worst):
+        raise ReportError(f"{worst_path} has no reset check on rst_ni")
+
+    # Clock to output delays must all be shorter at the fast corner
+    delays = [key for key in worst if key[2] == "rising_edge" and key[3].startswith("cell_")]
+    if not delays:
+        raise ReportError(f"{worst_path} has no clock to output arcs")
+    slower = [key for key in delays
+              if any(fast >= slow for fast, slow in zip(best[key], worst[key]))]
+    if slower:
+        raise ReportError(f"{best_path}: {slower[0][0]} is not faster than at WC")
+
+
+def cell_report(path, text):
+    usage = text.split("Cell type report:")
+    if len(usage) < 2:
+        raise ReportError(f"{path} has no cell type report")
+    # The table ends with its Total row
+    rows = {}
+    for line in usage[-1].split("\n")[1:]:
+        match = re.fullmatch(r"  (\S.*?)\s+(\d+)\s+([0-9.]+)", line)
+        if not match:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+        rows[match.group(1)] = (int(match.group(2)), float(match.group(3)))
+        if match.group(1) == "Total":
+            break
+    for kind in ("Total", "Fill cell", "Tap cell"):
+        if kind not in rows:
+            raise ReportError(f"{path} has no {kind} row in its cell type report")
+    return rows
 
 
 def step_times(logs):
@@ -80,35 +298,73 @@ def step_times(logs):
 
 def figures(work, block):
     logs = work / "logs" / "asap7" / block / "base"
+    reports = work / "reports" / "asap7" / block / "base"
     result = {}
-    result["setup_wns"], result["setup_tns"] = sta_result(work, block, "WC", "max")
-    result["hold_wns"], result["hold_tns"] = sta_result(work, block, "BC", "min")
 
+    # TIMING
+    worst = sta_figures(work, block, "WC")
+    best = sta_figures(work, block, "BC")
+    result["setup_wns"], result["setup_tns"] = worst["max"]
+    result["hold_wns"], result["hold_tns"] = best["min"]
+    result["hold_wns_wc"] = worst["min"][0]
+    result["setup_wns_bc"] = best["max"][0]
+    result["recovery_wc"] = worst["recovery"]
+    result["removal_bc"] = best["removal"]
+    result["removal_wc"] = worst["removal"]
+    result["reset_endpoints"] = worst["reset_endpoints"]
+    for key in ("unconstrained", "unannotated", "check_setup"):
+        result[key] = max(worst[key], best[key])
+    for key in ("slew", "capacitance", "fanout"):
+        result[key] = f"{worst[key]}/{best[key]}"
+    result["shared"] = sorted(set(worst["shared"]) | set(best["shared"]))
+    libraries = {corner: sta_log(work, block, corner)[1]["library"] for corner in ("WC", "BC")}
+    check_models(work, block, libraries)
+
+    # AREA
     path = logs / "6_report.log"
     text = read(path)
     area, utilization = last_match(r"^Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization\.$",
                                    text, path, "design area")
     result["area"] = float(area)
     result["utilization"] = float(utilization)
-    usage = text.split("Cell type report:")
-    if len(usage) < 2:
-        raise ReportError(f"{path} has no cell type report")
-    counts = dict(re.findall(r"^  (\S.*?)\s+(\d+)\s+[0-9.]+$", usage[-1].split("\n\n")[0],
-                             re.MULTILINE))
-    if "Total" not in counts:
-        raise ReportError(f"{path} has no cell total")
+    rows = cell_report(path, text)
 
     # Fill and tap cells are physical only
-    result["cells"] = int(counts["Total"]) - sum(int(counts.get(kind, 0))
-                                                 for kind in ("Fill cell", "Tap cell"))
+    result["cells"] = rows["Total"][0] - rows["Fill cell"][0] - rows["Tap cell"][0]
+    placed = rows["Total"][1] - rows["Fill cell"][1]
+    if abs(placed - result["area"]) > max(1.0, 0.001 * placed):
+        raise ReportError(f"{path}: design area {area} um2 disagrees with the cell type "
+                          f"report ({placed:.1f} um2 without fill)")
 
+    # ROUTING
     path = logs / "5_2_route.log"
     text = read(path)
+    if "[INFO DRT-0198] Complete detail routing." not in text:
+        raise ReportError(f"{path}: detailed routing did not complete")
     result["drc"] = int(last_match(r"^\[INFO DRT-0199\]\s+Number of violations = (\d+)\.$",
                                    text, path, "violation count"))
+    result["antenna"] = int(last_match(r"^\[INFO ANT-0002\] Found (\d+) net violations\.$",
+                                       text, path, "antenna check"))
+    path = reports / "5_route_drc.rpt"
+    listed = len(re.findall(r"^\s*violation type:", read(path), re.MULTILINE))
+    if listed != result["drc"]:
+        raise ReportError(f"{path} lists {listed} violations, the router counted {result['drc']}")
 
     result["minutes"], result["memory"] = step_times(logs)
     return result
+
+
+def failures(result):
+    found = []
+    slacks = ("setup_wns", "hold_wns", "hold_wns_wc", "setup_wns_bc",
+              "recovery_wc", "removal_bc", "removal_wc")
+    found += [key for key in slacks if result[key] < 0]
+    counts = ("unconstrained", "unannotated", "check_setup", "drc", "antenna")
+    found += [key for key in counts if result[key] != 0]
+    for key in ("slew", "capacitance", "fanout"):
+        if any(part not in ("0", "none") for part in result[key].split("/")):
+            found.append(key)
+    return found
 
 
 def main():
@@ -122,18 +378,23 @@ def main():
     except ReportError as error:
         sys.exit(f"pnr FAILED: {error}")
 
-    print(f"{'block':24}" + "".join(f"{title:>20}" for title, _ in FIELDS))
-    for block, result in rows:
+    print(f"{'':26}" + "".join(f"{block:>24}" for block, _ in rows))
+    for title, key in FIELDS:
         cells = []
-        for _, key in FIELDS:
+        for _, result in rows:
             value = result[key]
-            cells.append(f"{value:>20.1f}" if isinstance(value, float) else f"{value:>20}")
-        print(f"{block:24}" + "".join(cells))
+            cells.append(f"{value:>24.1f}" if isinstance(value, float) else f"{value:>24}")
+        print(f"{title:26}" + "".join(cells))
+    for block, result in rows:
+        if result["shared"]:
+            print(f"{block}: {' '.join(result['shared'])} loaded at both corners")
+        if "none" in result["fanout"]:
+            print(f"{block}: no fanout limit in the libraries or the SDC")
 
-    failed = [block for block, result in rows
-              if result["setup_wns"] < 0 or result["hold_wns"] < 0 or result["drc"] != 0]
+    failed = [f"{block} ({' '.join(found)})" for block, result in rows
+              if (found := failures(result))]
     if failed:
-        sys.exit(f"pnr FAILED: negative slack or router DRC in {' '.join(failed)}")
+        sys.exit(f"pnr FAILED: {', '.join(failed)}")
 
 
 if __name__ == "__main__":

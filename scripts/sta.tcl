@@ -1,8 +1,37 @@
 set corner $::env(GPF_CORNER)
 set check $::env(GPF_CHECK)
+set other [expr {$check eq "max" ? "min" : "max"}]
 
+proc figure {value} {
+  return [format %.1f $value]
+}
+
+# Worst slack and total negative slack over the endpoints of one path group
+proc group_slack {group delay} {
+  if {[catch {find_timing_paths -path_group $group -path_delay $delay \
+    -group_path_count 1000000 -endpoint_path_count 1} ends]} {
+    set ends {}
+  }
+  set worst 0.0
+  set total 0.0
+  foreach end $ends {
+    set slack [get_property $end slack]
+    if {$end eq [lindex $ends 0] || $slack < $worst} {
+      set worst $slack
+    }
+    if {$slack < 0} {
+      set total [expr {$total + $slack}]
+    }
+  }
+  return [list [figure $worst] [figure $total] [llength $ends]]
+}
+
+# LIBRARIES
 foreach lib $::env(GPF_LIBS) {
   read_liberty $lib
+}
+foreach lib [get_libs *] {
+  puts "LIBRARY [get_property $lib filename]"
 }
 read_verilog $::env(GPF_NETLIST)
 link_design $::env(GPF_TOP)
@@ -11,36 +40,111 @@ read_sdc syn/constraints.sdc
 if {[info exists ::env(GPF_SPEF)]} {
   # Routed netlist with its clock tree and extracted wires, resets included
   read_spef $::env(GPF_SPEF)
+  puts "SPEF $::env(GPF_SPEF)"
   set_propagated_clock [all_clocks]
+  foreach clock [all_clocks] {
+    puts "PROPAGATED [get_name $clock] [get_property $clock is_propagated]"
+  }
 
-  # Unused inputs and the dummy loads of the clock tree drive no wire
+  # The flow switches recovery and removal off before placement, so they are
+  # set on here and not left to whatever the SDC or the tool default says.
+  set ::sta_recovery_removal_checks_enabled 1
+
+  # PARASITICS
+  # Unused inputs and the dummy loads of the clock tree drive no wire. A name
+  # that cannot be looked up is counted, so it cannot hide a bare wire.
   with_output_to_variable annotation {report_parasitic_annotation -report_unannotated}
   set missing 0
   foreach line [split $annotation "\n"] {
     if {![regexp {^ (\S+)$} $line -> name]} continue
-    if {[string match */* $name]} {
-      set net [get_nets -quiet -of_objects [get_pins $name]]
+    set pin [get_pins -quiet $name]
+    if {$pin ne ""} {
+      set net [get_nets -quiet -of_objects $pin]
     } else {
       set net [get_nets -quiet $name]
     }
-    if {[llength [get_pins -quiet -of_objects $net -filter "direction == input"]] > 0} {
+    if {$net eq ""} {
+      set loads 1
+    } elseif {$net eq "NULL"} {
+      set loads 0
+    } else {
+      set loads [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+      incr loads [llength [get_ports -quiet -of_objects $net -filter "direction == output"]]
+    }
+    if {$loads > 0} {
       puts "unannotated: $name"
       incr missing
     }
   }
   puts "UNANNOTATED $missing"
 
+  # UNCONSTRAINED ENDPOINTS
+  # Every block output, every flop data or reset pin and every macro input
+  # must have a required time at both check types unless it is tied off.
+  set endpoints {}
+  foreach port [all_outputs] {
+    lappend endpoints [sta::get_port_pin $port]
+  }
+  foreach pin [sta::endpoints] {
+    if {![$pin is_top_level_port] && [get_property $pin direction] eq "input"} {
+      lappend endpoints $pin
+    }
+  }
+  set endpoints [lsort -unique $endpoints]
+  set unconstrained 0
+  foreach pin $endpoints {
+    if {[sta::pin_sim_logic_value $pin] ne "X"} continue
+    if {[get_property $pin slack_max] eq "INF" || [get_property $pin slack_min] eq "INF"} {
+      puts "unconstrained: [get_full_name $pin]"
+      incr unconstrained
+    }
+  }
+  puts "ENDPOINTS [llength $endpoints]"
+  puts "UNCONSTRAINED $unconstrained"
+  with_output_to_variable setup {check_setup -verbose}
+  set warnings 0
+  foreach line [split $setup "\n"] {
+    if {[string trim $line] ne ""} {
+      puts "setup check: [string trim $line]"
+      incr warnings
+    }
+  }
+  puts "CHECK_SETUP $warnings"
+
+  # ELECTRICAL LIMITS
+  puts "SLEW [sta::max_slew_violation_count]"
+  puts "CAPACITANCE [sta::max_capacitance_violation_count]"
+  with_output_to_variable fanout {report_check_types -max_fanout}
+  if {[string trim $fanout] eq ""} {
+    puts "FANOUT none"
+  } else {
+    puts "FANOUT [sta::max_fanout_violation_count]"
+  }
+
+  # RESET RECOVERY AND REMOVAL
+  puts "ASYNC $corner recovery [group_slack asynchronous max]"
+  puts "ASYNC $corner removal [group_slack asynchronous min]"
+
   # Abstract timing model of this corner alone
   if {[info exists ::env(GPF_MODEL)]} {
     write_timing_model $::env(GPF_MODEL)
   }
+
+  # The other check type goes next to the paths file of the main one
+  if {![regsub "_$check\\.rpt\$" $::env(GPF_PATHS) "_$other.rpt" other_paths]} {
+    set other_paths $::env(GPF_PATHS).$other
+  }
+  report_checks -path_delay $other -group_path_count 10 -fields {fanout slew cap} > $other_paths
+  set slack [sta::worst_slack -$other]
+  set tns [sta::total_negative_slack -$other]
+  puts "OTHER $corner $other [figure $slack] [figure $tns]"
 } else {
   # Resets are not buffered before placement, so only data pins are timed
   set sta_recovery_removal_checks_enabled 0
 }
 
-report_checks -path_delay $check -group_path_count 10 -fields {fanout} \
+report_checks -path_delay $check -group_path_count 10 -fields {fanout slew cap} \
   > $::env(GPF_PATHS)
 set slack [sta::worst_slack -$check]
 set tns [sta::total_negative_slack -$check]
-puts "RESULT $corner $check [format %.1f $slack] [format %.1f $tns]"
+puts "RESULT $corner $check [figure $slack] [figure $tns]"
