@@ -202,9 +202,13 @@ def model_arcs(path):
             pin = argument
         if kind == "timing":
             for table in children:
-                values = re.findall(r"-?[0-9.]+(?:[eE][-+]?[0-9]+)?", table[2].get("values", ""))
+                values = table[2].get("values", "").replace('"', "").split(",")
+                try:
+                    numbers = [float(value) for value in values]
+                except ValueError:
+                    raise ReportError(f"{path}: cannot parse the {table[0]} values of {pin}")
                 key = (pin, attributes.get("related_pin"), attributes.get("timing_type"), table[0])
-                arcs[key] = [float(value) for value in values]
+                arcs[key] = numbers
         for child in children:
             walk(child, pin)
 
@@ -235,13 +239,14 @@ def check_models(work, block, libraries):
             raise ReportError(f"{corner} timing read no flop library")
         if abs(float(attributes.get("nom_voltage", "nan")) - nominal(cells[0])) > 1e-6:
             raise ReportError(f"{path}: nominal voltage is not that of {Path(cells[0]).name}")
+        # Recovery and removal of rst_ni come out as its setup and hold
+        for check in ("setup_rising", "hold_rising"):
+            if not any(key[0] == "rst_ni" and key[2] == check for key in arcs):
+                raise ReportError(f"{path} has no reset check on rst_ni")
         models[corner] = (path, arcs)
     (worst_path, worst), (best_path, best) = models["WC"], models["BC"]
     if worst.keys() != best.keys():
         raise ReportError(f"{worst_path} and {best_path} have different arcs")
-    if not any(key[0] == "rst_ni" and key[2] == "setup_rising" for key in worst) or \
-            not any(key[0] == "rst_ni" and key[2] == "hold_rising" for key in worst):
-        raise ReportError(f"{worst_path} has no reset check on rst_ni")
 
     # Clock to output delays must all be shorter at the fast corner
     delays = [key for key in worst if key[2] == "rising_edge" and key[3].startswith("cell_")]
@@ -341,8 +346,10 @@ def figures(work, block):
     text = read(path)
     if "[INFO DRT-0198] Complete detail routing." not in text:
         raise ReportError(f"{path}: detailed routing did not complete")
+    # The count must belong to the router's last iteration
+    last = text.split("[INFO DRT-0195] Start")[-1]
     result["drc"] = int(last_match(r"^\[INFO DRT-0199\]\s+Number of violations = (\d+)\.$",
-                                   text, path, "violation count"))
+                                   last, path, "violation count after its last iteration"))
     result["antenna"] = int(last_match(r"^\[INFO ANT-0002\] Found (\d+) net violations\.$",
                                        text, path, "antenna check"))
     path = reports / "5_route_drc.rpt"
