@@ -1,0 +1,256 @@
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+import pytest
+
+REPO = Path(__file__).resolve().parents[2]
+SCRIPT = REPO / "scripts" / "pnr_report.py"
+BLOCK = "gpf_block"
+
+# HANDMADE REPORTS
+STA_LOG = """\
+Warning 1212: /platform/asap7sc7p5t_SIMPLE_RVT_{tag}_nldm_211120.lib.gz line 13156, timing group from output port.
+LIBRARY {libs}/asap7sc7p5t_SEQ_RVT_{tag}_nldm_220123.lib
+LIBRARY /platform/fakeregfile_64x64.lib
+SPEF /work/6_final.spef
+PROPAGATED clk_i 1
+UNANNOTATED 0
+ENDPOINTS 322
+UNCONSTRAINED 0
+CHECK_SETUP 0
+SLEW 0
+CAPACITANCE 0
+FANOUT none
+ASYNC {corner} recovery {recovery} 0.0 90
+ASYNC {corner} removal {removal} 0.0 90
+OTHER {corner} {other} 0.0
+RESULT {corner} {result} 0.0
+"""
+
+REPORT_LOG = """\
+read_liberty -corner WC /platform/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+Cell type report:                       Count       Area
+  Fill cell                              1532     133.90
+  Tap cell                                126       3.67
+  Sequential cell                          90      34.12
+  Multi-Input combinational cell         1239     119.49
+  Total                                  2987     291.18
+Report metrics stage 6, finish...
+Design area 157 um^2 54% utilization.
+Elapsed time: 0:26.28[h:]min:sec. CPU time: user 17.02 sys 1.08 (68%). Peak memory: 377088KB.
+"""
+
+ROUTE_LOG = """\
+[INFO DRT-0195] Start 2nd optimization iteration.
+[INFO DRT-0199]   Number of violations = 3.
+[INFO DRT-0195] Start 3rd guides tiles iteration.
+[INFO DRT-0199]   Number of violations = 0.
+[INFO DRT-0198] Complete detail routing.
+[INFO ANT-0002] Found 0 net violations.
+[INFO ANT-0001] Found 0 pin violations.
+Elapsed time: 10:25.41[h:]min:sec. CPU time: user 369.35 sys 8.03 (60%). Peak memory: 1308488KB.
+"""
+
+MODEL = """\
+library({name}) {{
+  nom_voltage : {voltage};
+  cell({name}) {{
+    pin(clk_i) {{
+      direction : input;
+      clock : true;
+    }}
+    pin(rst_ni) {{
+      direction : input;
+      timing() {{
+        related_pin : "clk_i";
+        timing_type : setup_rising;
+        rise_constraint(scalar) {{
+          values("{setup}");
+        }}
+      }}
+      timing() {{
+        related_pin : "clk_i";
+        timing_type : hold_rising;
+        rise_constraint(scalar) {{
+          values("{hold}");
+        }}
+      }}
+    }}
+    pin(data_o) {{
+      direction : output;
+      timing() {{
+        related_pin : "clk_i";
+        timing_type : rising_edge;
+        cell_rise(template_1) {{
+          index_1("1.44, 2.88");
+          values("{rise}");
+        }}
+        cell_fall(template_1) {{
+          index_1("1.44, 2.88");
+          values("{fall}");
+        }}
+      }}
+    }}
+  }}
+}}
+"""
+
+CORNERS = {
+    "WC": dict(tag="SS", voltage=0.63, recovery="1707.3", removal="23.0",
+               other="min 10.5", result="max 266.0",
+               setup="167.7", hold="39.5", rise="271.4, 276.7", fall="262.0, 266.6"),
+    "BC": dict(tag="FF", voltage=0.77, recovery="1796.4", removal="39.9",
+               other="max 452.1", result="min 32.2",
+               setup="80.2", hold="21.0", rise="120.3, 122.9", fall="115.8, 118.1"),
+}
+
+EXPECTED = {
+    "setup WNS WC (ps)": "266.0",
+    "hold WNS BC (ps)": "32.2",
+    "hold WNS WC (ps)": "10.5",
+    "setup WNS BC (ps)": "452.1",
+    "recovery WNS WC (ps)": "1707.3",
+    "removal WNS BC (ps)": "39.9",
+    "removal WNS WC (ps)": "23.0",
+    "reset endpoints": "90",
+    "cells": str(2987 - 1532 - 126),
+    "area (um2)": "157.0",
+    "utilization (%)": "54.0",
+    "DRC": "0",
+    "max fanout WC/BC": "none/none",
+}
+
+
+@pytest.fixture
+def work(tmp_path):
+    libs = tmp_path / "platform"
+    logs = tmp_path / "logs" / "asap7" / BLOCK / "base"
+    reports = tmp_path / "reports" / "asap7" / BLOCK / "base"
+    for folder in (libs, logs, reports, tmp_path / "abstract"):
+        folder.mkdir(parents=True)
+    for corner, values in CORNERS.items():
+        seq = libs / f"asap7sc7p5t_SEQ_RVT_{values['tag']}_nldm_220123.lib"
+        seq.write_text(f"library(seq) {{\n  nom_voltage : {values['voltage']};\n}}\n")
+        (tmp_path / f"sta_{BLOCK}_{corner}.log").write_text(
+            STA_LOG.format(libs=libs, corner=corner, **values))
+        (tmp_path / "abstract" / f"{BLOCK}_{corner}.lib").write_text(
+            MODEL.format(name=f"{BLOCK}_{corner}", **values))
+    (logs / "6_report.log").write_text(REPORT_LOG)
+    (logs / "5_2_route.log").write_text(ROUTE_LOG)
+    (reports / "5_route_drc.rpt").write_text("")
+    return tmp_path
+
+
+def run(work):
+    return subprocess.run([sys.executable, str(SCRIPT), str(work), BLOCK],
+                          capture_output=True, text=True, timeout=60)
+
+
+def edit(path, old, new):
+    text = path.read_text()
+    assert old in text, f"{old!r} not in {path}"
+    path.write_text(text.replace(old, new, 1))
+
+
+def test_figures_of_a_clean_run(work):
+    result = run(work)
+    assert result.returncode == 0, result.stderr
+    table = {}
+    for line in result.stdout.splitlines():
+        match = re.fullmatch(r"(.+?)\s{2,}(\S+)", line)
+        if match:
+            table[match.group(1).strip()] = match.group(2)
+    for title, value in EXPECTED.items():
+        assert table.get(title) == value, f"{title}: {table.get(title)} instead of {value}"
+    assert "fakeregfile_64x64.lib loaded at both corners" in result.stdout
+
+
+# PLANTED FAULTS
+def sta(corner):
+    return lambda work: work / f"sta_{BLOCK}_{corner}.log"
+
+
+def model(corner):
+    return lambda work: work / "abstract" / f"{BLOCK}_{corner}.lib"
+
+
+def report(work):
+    return work / "logs" / "asap7" / BLOCK / "base" / "6_report.log"
+
+
+def route(work):
+    return work / "logs" / "asap7" / BLOCK / "base" / "5_2_route.log"
+
+
+def drc_list(work):
+    return work / "reports" / "asap7" / BLOCK / "base" / "5_route_drc.rpt"
+
+
+FAULTS = {
+    "missing report": (report, None, None, "6_report.log is missing"),
+    "missing fast corner log": (sta("BC"), None, None, "_BC.log is missing"),
+    "missing fast model": (model("BC"), None, None, "_BC.lib is missing"),
+    "missing router list": (drc_list, None, None, "5_route_drc.rpt is missing"),
+    "no cell type report": (report, "Cell type report:", "Cells:", "no cell type report"),
+    "no fill row": (report, "  Fill cell ", "  Filler ", "no Fill cell row"),
+    "no design area": (report, "Design area 157", "Area 157", "no design area"),
+    "no removal line": (sta("WC"), "ASYNC WC removal 23.0 0.0 90\n", "",
+                        "0 removal lines"),
+    "no parasitic count": (sta("BC"), "UNANNOTATED 0\n", "", "0 unannotated lines"),
+    "no router count": (route, "Number of violations = 0.", "Violations: 0.",
+                        "no violation count after its last iteration"),
+    "unfinished route": (route, "Complete detail routing.", "Detail routing.",
+                         "did not complete"),
+    "unparsed result": (sta("WC"), "RESULT WC max 266.0", "RESULT WC max 266.O",
+                        "cannot parse 'RESULT WC max 266.O"),
+    "unknown warning": (sta("BC"), "PROPAGATED", "Warning 1554: no wire load\nPROPAGATED",
+                        "cannot parse 'Warning 1554"),
+    "unparsed cell row": (report, "126       3.67", "126       3,67", "cannot parse '  Tap cell"),
+    "unparsed elapsed time": (route, "1308488KB", "1308488 KB", "cannot parse 'Elapsed"),
+    "unparsed model value": (model("WC"), "271.4,", "27l.4,", "cannot parse the cell_rise"),
+    "negative setup": (sta("WC"), "RESULT WC max 266.0 0.0", "RESULT WC max -4.2 -9.8",
+                       "(setup_wns)"),
+    "negative hold": (sta("BC"), "RESULT BC min 32.2 0.0", "RESULT BC min -0.4 -0.4",
+                      "(hold_wns)"),
+    "negative hold at WC": (sta("WC"), "OTHER WC min 10.5", "OTHER WC min -1.0", "(hold_wns_wc)"),
+    "negative recovery": (sta("WC"), "recovery 1707.3", "recovery -2.0", "(recovery_wc)"),
+    "negative removal": (sta("BC"), "removal 39.9", "removal -2.0", "(removal_bc)"),
+    "nothing timed": (sta("BC"), "RESULT BC min 32.2", "RESULT BC min 1000000000000000.0",
+                      "means nothing was timed"),
+    "no reset pins timed": (sta("WC"), "0.0 90\nASYNC WC removal 23.0 0.0 90",
+                            "0.0 0\nASYNC WC removal 23.0 0.0 0", "recovery 0, for removal 0"),
+    "router violations": (route, "Number of violations = 0.", "Number of violations = 2.",
+                          "lists 0 violations, the router counted 2"),
+    "antenna violation": (route, "Found 0 net violations.", "Found 1 net violations.",
+                          "(antenna)"),
+    "unconstrained endpoint": (sta("WC"), "UNCONSTRAINED 0",
+                               "unconstrained: data_o\nUNCONSTRAINED 1", "(unconstrained)"),
+    "wire without parasitics": (sta("BC"), "UNANNOTATED 0", "unannotated: net7\nUNANNOTATED 1",
+                                "(unannotated)"),
+    "slew violation": (sta("BC"), "SLEW 0", "SLEW 2", "(slew)"),
+    "ideal clock": (sta("WC"), "PROPAGATED clk_i 1", "PROPAGATED clk_i 0", "clk_i is ideal"),
+    "slow library at BC": (sta("BC"), "/platform/fakeregfile_64x64.lib",
+                           "/platform/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz",
+                           "BC timing read asap7sc7p5t_INVBUF_RVT_SS"),
+    "area disagrees": (report, "Design area 157", "Design area 175", "disagrees"),
+    "fast model copied from slow": (model("BC"), "0.77", "0.63", "nominal voltage"),
+    "slow arc in fast model": (model("BC"), "120.3", "300.0", "data_o is not faster"),
+    "model without reset check": (model("WC"), "setup_rising", "min_pulse_width",
+                                  "no reset check on rst_ni"),
+}
+
+
+@pytest.mark.parametrize("fault", FAULTS)
+def test_planted_fault_fails(work, fault):
+    target, old, new, message = FAULTS[fault]
+    path = target(work)
+    if old is None:
+        path.unlink()
+    else:
+        edit(path, old, new)
+    result = run(work)
+    assert result.returncode != 0, f"passed with {fault}:\n{result.stdout}"
+    assert "pnr FAILED" in result.stderr
+    assert message in result.stderr, result.stderr
