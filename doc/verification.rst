@@ -799,6 +799,18 @@ suite.
        tree (up to 295 ps at WC) launches later, so input setup at the block
        is optimistic by up to 170 ps and input hold pessimistic by as much.
        The assembly must confirm the real boundary paths.
+   * - Register-file macros at one corner
+     - The platform's register-file libraries hold one typical corner
+       (0.7 V, 25 C) and are read in the WC and the BC timing alike. The
+       macro pins in ``gpf_pf_arbiter``, ``gpf_regionizer`` and the flat part
+       of ``gpf_top`` are therefore not timed at the slow or the fast corner.
+   * - No fanout limit
+     - Neither the ASAP7 libraries nor the SDC set a maximum fanout, so the
+       fanout check of ``make pnr`` has no limit to check and reports none.
+   * - Opens inside a routed net
+     - ``make pnr`` fails on a net with loads but no extracted parasitics and
+       on router violations. It does not check that the extracted network of
+       a net reaches every pin of that net.
    * - Flow timing model at the fast corner
      - The flow's abstract writes one model per corner, but its BC model came
        out with the WC delays (242 ps against 120 ps from OpenSTA at BC alone
