@@ -42,6 +42,7 @@ STA_LINES = {
     "library": r"LIBRARY (\S+)",
     "spef": r"SPEF (\S+)",
     "propagated": r"PROPAGATED (\S+) ([01])",
+    "virtual": r"VIRTUAL (\S+)",
     "unannotated": r"UNANNOTATED (\d+)",
     "endpoints": r"ENDPOINTS (\d+)",
     "unconstrained": r"UNCONSTRAINED (\d+)",
@@ -101,13 +102,14 @@ def sta_log(work, block, corner):
         else:
             if not any(re.fullmatch(pattern, line) for pattern in STA_DETAILS):
                 raise ReportError(f"{path}: cannot parse '{line}'")
+    lists = ("library", "propagated", "virtual")
     for key, values in found.items():
-        if key != "library" and len(values) != 1:
+        if key not in lists and len(values) != 1:
             raise ReportError(f"{path} has {len(values)} {key} lines, expected one")
-    if not found["library"]:
-        raise ReportError(f"{path} lists no libraries")
-    return path, {key: values if key == "library" else values[0]
-                  for key, values in found.items()}
+    for key in ("library", "propagated"):
+        if not found[key]:
+            raise ReportError(f"{path} has no {key} lines")
+    return path, {key: values if key in lists else values[0] for key, values in found.items()}
 
 
 def check_libraries(path, corner, libraries):
@@ -135,8 +137,9 @@ def sta_figures(work, block, corner):
     for key in ("recovery", "removal"):
         if lines[key][0] != corner:
             raise ReportError(f"{path} gives {key} of the wrong corner")
-    if lines["propagated"][1] != "1":
-        raise ReportError(f"{path}: clock {lines['propagated'][0]} is ideal")
+    for clock, propagated in lines["propagated"]:
+        if propagated != "1":
+            raise ReportError(f"{path}: clock {clock} is ideal")
 
     counts = {key: int(lines[key][0]) for key in
               ("unannotated", "endpoints", "unconstrained", "check_setup", "slew", "capacitance")}

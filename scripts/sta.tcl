@@ -41,9 +41,13 @@ if {[info exists ::env(GPF_SPEF)]} {
   # Routed netlist with its clock tree and extracted wires, resets included
   read_spef $::env(GPF_SPEF)
   puts "SPEF $::env(GPF_SPEF)"
-  set_propagated_clock [all_clocks]
   foreach clock [all_clocks] {
-    puts "PROPAGATED [get_name $clock] [get_property $clock is_propagated]"
+    if {[llength [get_property $clock sources]] == 0} {
+      puts "VIRTUAL [get_name $clock]"
+    } else {
+      set_propagated_clock $clock
+      puts "PROPAGATED [get_name $clock] [get_property $clock is_propagated]"
+    }
   }
 
   # The flow switches recovery and removal off before placement, so they are

@@ -16,6 +16,7 @@ LIBRARY {libs}/asap7sc7p5t_SEQ_RVT_{tag}_nldm_220123.lib
 LIBRARY /platform/fakeregfile_64x64.lib
 SPEF /work/6_final.spef
 PROPAGATED clk_i 1
+VIRTUAL clk_neighbour
 UNANNOTATED 0
 ENDPOINTS 322
 UNCONSTRAINED 0
@@ -231,6 +232,7 @@ FAULTS = {
                                 "(unannotated)"),
     "slew violation": (sta("BC"), "SLEW 0", "SLEW 2", "(slew)"),
     "ideal clock": (sta("WC"), "PROPAGATED clk_i 1", "PROPAGATED clk_i 0", "clk_i is ideal"),
+    "no clock": (sta("BC"), "PROPAGATED clk_i 1\n", "", "no propagated lines"),
     "slow library at BC": (sta("BC"), "/platform/fakeregfile_64x64.lib",
                            "/platform/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz",
                            "BC timing read asap7sc7p5t_INVBUF_RVT_SS"),
