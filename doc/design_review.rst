@@ -246,7 +246,7 @@ owners of the files.
        trial PE the hold slack is +10.5 ps at WC against +32.2 ps at BC.
      - medium
      - Time both checks at both corners and fail on any negative slack.
-       Open.
+       Fixed (``scripts/sta.tcl`` and ``scripts/pnr_report.py``).
      - ``make pnr`` (``sta_<block>_WC.log`` holds only the setup result),
        ``scripts/sta.tcl`` at WC with the hold check
    * - L2
@@ -256,7 +256,8 @@ owners of the files.
        reads as met.
      - medium
      - Report unconstrained endpoints and a missing clock in ``sta.tcl``,
-       and fail on either, or on a slack above the period. Open.
+       and fail on either, or on a slack above the period. Fixed
+       (``scripts/sta.tcl`` and ``scripts/pnr_report.py``).
      - ``scripts/sta.tcl`` with a broken copy of the SDC
    * - L3
      - A wire that drives only an output port is never counted as
@@ -264,7 +265,8 @@ owners of the files.
        pin, and a port is not a pin. A block output wire without parasitics
        therefore passes.
      - low
-     - Count a net that reaches a port as well. Open.
+     - Count a net that reaches a port as well. Fixed
+       (``scripts/sta.tcl``).
      - ``scripts/sta.tcl`` (a port net of the trial PE has one pin, an
        output)
    * - L4

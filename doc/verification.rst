@@ -799,11 +799,6 @@ suite.
        tree (up to 295 ps at WC) launches later, so input setup at the block
        is optimistic by up to 170 ps and input hold pessimistic by as much.
        The assembly must confirm the real boundary paths.
-   * - Register-file macros at one corner
-     - The platform's register-file libraries hold one typical corner
-       (0.7 V, 25 C) and are read in the WC and the BC timing alike. The
-       macro pins in ``gpf_pf_arbiter``, ``gpf_regionizer`` and the flat part
-       of ``gpf_top`` are therefore not timed at the slow or the fast corner.
    * - No fanout limit
      - Neither the ASAP7 libraries nor the SDC set a maximum fanout, so the
        fanout check of ``make pnr`` has no limit to check and reports none.
@@ -815,15 +810,6 @@ suite.
      - The flow's abstract writes one model per corner, but its BC model came
        out with the WC delays (242 ps against 120 ps from OpenSTA at BC alone
        on one output). ``make pnr`` writes both models from OpenSTA itself.
-   * - Layout checks at one corner each
-     - ``make pnr`` times setup and recovery only at WC and hold and removal
-       only at BC (design review L1).
-   * - Unconstrained timing passes
-     - A routed timing run with no constrained path reports a slack of
-       1.0e42 ps, and ``make pnr`` takes it as met (design review L2).
-   * - Port wires outside the parasitics check
-     - A wire that drives only an output port is not counted when parasitics
-       are missing (design review L3).
    * - Register-file macros in one view
      - The macros have one typical timing view, read at both corners (design
        review L4).
