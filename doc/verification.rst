@@ -806,6 +806,16 @@ suite.
      - ``make pnr`` fails on a net with loads but no extracted parasitics and
        on router violations. It does not check that the extracted network of
        a net reaches every pin of that net.
+   * - Block timing model after timing queries
+     - OpenSTA writes a different model once the design has been timed. In
+       ``scripts/sta.tcl`` the model follows the routed checks, and its clock
+       to output delays are about 14 ps (WC) and 6 ps (BC) longer than the
+       routed path report (``trk_valid_o`` of the routed trial PE at WC:
+       267.4 ps in the path report, 280.4 ps from the model). A model written
+       before any query agrees within 2 ps, but the slacks reported after it
+       then come out about 1 ps better than in a clean run (``gpf_sorter``
+       setup at WC: 274.7 against 273.9 ps). The model is pessimistic for the
+       assembly and is kept in this order.
    * - Flow timing model at the fast corner
      - The flow's abstract writes one model per corner, but its BC model came
        out with the WC delays (242 ps against 120 ps from OpenSTA at BC alone
