@@ -289,8 +289,11 @@ def step_times(logs):
     for path in steps:
         text = read(path)
         lines = re.findall(r"^Elapsed time: .*$", text, re.MULTILINE)
+
+        # Run time and memory are not sign-off figures, so a step log cut short
+        # by an aborted rerun leaves them unknown instead of failing the block
         if not lines:
-            raise ReportError(f"{path} has no elapsed time")
+            return "unknown", f"unknown ({path.name} has no elapsed time)"
         for line in lines:
             match = re.fullmatch(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec\. .* "
                                  r"Peak memory: (\d+)KB\.", line)
@@ -361,6 +364,8 @@ def figures(work, block):
         raise ReportError(f"{path} lists {listed} violations, the router counted {result['drc']}")
 
     result["minutes"], result["memory"] = step_times(logs)
+    if result["minutes"] == "unknown":
+        result["time_note"], result["memory"] = result["memory"], "unknown"
     return result
 
 
@@ -398,6 +403,8 @@ def main():
     for block, result in rows:
         if result["shared"]:
             print(f"{block}: {' '.join(result['shared'])} loaded at both corners")
+        if "time_note" in result:
+            print(f"{block}: run time and memory {result['time_note']}")
         if "none" in result["fanout"]:
             print(f"{block}: no fanout limit in the libraries or the SDC")
 
