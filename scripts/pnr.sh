@@ -29,6 +29,38 @@ for abstract in $(flow_var ADDITIONAL_LEFS) $(flow_var WC_LIB_FILES) $(flow_var 
   fi
 done
 
+# EARLY ABSTRACT
+# With GPF_ABSTRACT_STAGE set (3_place, 4_cts or 5_1_grt) the block is not laid
+# out. Its abstract is written from that stage of a layout in the work home
+# GPF_ABSTRACT_FROM (default our own), which is only read. The models come from
+# one OpenROAD run per corner, because the flow's BC model carries WC delays.
+if [[ -n ${GPF_ABSTRACT_STAGE:-} ]]; then
+  stage=$GPF_ABSTRACT_STAGE
+  from=${GPF_ABSTRACT_FROM:-$work}/${results#"$work"/}
+  for file in "$from/$stage.odb" "$from/$stage.sdc"; do
+    if [[ ! -f $file ]]; then
+      echo "pnr FAILED: $file is missing, the layout of $block has not reached $stage" >&2
+      exit 1
+    fi
+  done
+  mkdir -p "$results" "$work/abstract"
+  if [[ $(realpath "$from") != $(realpath "$results") ]]; then
+    cp -p "$from/$stage.odb" "$from/$stage.sdc" "$results/"
+  fi
+  for corner in WC BC; do
+    log=$work/abstract_${block}_$corner.log
+    echo "== $block: abstract from $stage at $corner (log: $log)"
+    if ! "${flow[@]}" CORNERS= CORNER=$corner ABSTRACT_SOURCE=$stage do-generate_abstract >"$log" 2>&1; then
+      tail -30 "$log" >&2
+      echo "pnr FAILED writing the abstract (log: $log)" >&2
+      exit 1
+    fi
+    mv "$results/${block}_typ.lib" "$work/abstract/${block}_$corner.lib"
+  done
+  echo "$stage" >"$work/abstract/${block}.stage"
+  exit 0
+fi
+
 # LAYOUT TO DETAILED ROUTE AND EXTRACTION
 log=$work/flow_$block.log
 echo "== $block: OpenROAD flow to detailed route (log: $log)"
