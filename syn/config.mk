@@ -36,6 +36,10 @@ GPF_HARD_BLOCKS ?= $(if $(filter gpf_top,$(BLOCK)),gpf_puppi_cone gpf_had_linker
 GPF_MODELS = $(foreach b,$(GPF_HARD_BLOCKS),$(WORK_HOME)/abstract/$(b))
 export ADDITIONAL_LEFS += $(foreach b,$(GPF_HARD_BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(b)/$(FLOW_VARIANT)/$(b).lef)
 export ADDITIONAL_LIBS += $(addsuffix _WC.lib,$(GPF_MODELS))
+# Synthesis takes the ports of a block from its model. Its RTL stays out,
+# because read_slang hands every parameter, localparam and genvar of a module
+# it knows to the black-box instance, and a model has no parameters.
+export VERILOG_FILES := $(filter-out $(addprefix $(GPF_ROOT)/rtl/,$(addsuffix .sv,$(GPF_HARD_BLOCKS))),$(VERILOG_FILES))
 endif
 
 # CORNERS
