@@ -29,12 +29,32 @@ for abstract in $(flow_var ADDITIONAL_LEFS) $(flow_var WC_LIB_FILES) $(flow_var 
   fi
 done
 
+# SOURCE OF EACH ABSTRACT
+# An early abstract leaves a note of its stage, a routed one leaves none.
+hard_blocks=$(flow_var GPF_HARD_BLOCKS)
+sources=
+for hard_block in $hard_blocks; do
+  stage=6_final
+  if [[ -f $work/abstract/$hard_block.stage ]]; then
+    stage=$(<"$work/abstract/$hard_block.stage")
+  fi
+  echo "== abstract of $hard_block from $stage"
+  sources+="$hard_block $stage"$'\n'
+done
+if [[ -n $hard_blocks ]]; then
+  printf '%s' "$sources" >"$work/abstracts_$block.txt"
+fi
+
 # EARLY ABSTRACT
 # With GPF_ABSTRACT_STAGE set (3_place, 4_cts or 5_1_grt) the block is not laid
 # out. Its abstract is written from that stage of a layout in the work home
 # GPF_ABSTRACT_FROM (default our own), which is only read. The models come from
 # one OpenROAD run per corner, because the flow's BC model carries WC delays.
 if [[ -n ${GPF_ABSTRACT_STAGE:-} ]]; then
+  if [[ -n $hard_blocks ]]; then
+    echo "pnr FAILED: $block has no abstract, it is the assembly" >&2
+    exit 1
+  fi
   stage=$GPF_ABSTRACT_STAGE
   from=${GPF_ABSTRACT_FROM:-$work}/${results#"$work"/}
   for file in "$from/$stage.odb" "$from/$stage.sdc"; do
@@ -91,6 +111,7 @@ time_corner() {
 }
 time_corner WC max
 time_corner BC min
+rm -f "$work/abstract/$block.stage"
 
 # FIGURES
 scripts/pnr_report.py "$work" "$block"
