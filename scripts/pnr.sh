@@ -93,7 +93,8 @@ fi
 # ABSTRACT LEF
 # The flow writes a timing model per scene too, but its BC model came out with
 # the WC delays, so OpenSTA writes each model below from its own corner alone.
-if ! "${flow[@]}" do-generate_abstract >"$work/abstract_$block.log" 2>&1; then
+# The assembly has no parent and gets no abstract.
+if [[ -z $hard_blocks ]] && ! "${flow[@]}" do-generate_abstract >"$work/abstract_$block.log" 2>&1; then
   tail -30 "$work/abstract_$block.log" >&2
   echo "pnr FAILED writing the abstract (log: $work/abstract_$block.log)" >&2
   exit 1
@@ -102,10 +103,13 @@ fi
 # TIMING WITH EXTRACTED PARASITICS AND THE MODEL OF EACH CORNER
 mkdir -p "$work/abstract"
 time_corner() {
-  local corner=$1 check=$2
-  GPF_TOP=$block GPF_CORNER=$corner GPF_CHECK=$check GPF_NETLIST=$results/6_final.v \
+  local corner=$1 check=$2 model=()
+  if [[ -z $hard_blocks ]]; then
+    model=(GPF_MODEL="$work/abstract/${block}_$corner.lib")
+  fi
+  env GPF_TOP=$block GPF_CORNER=$corner GPF_CHECK=$check GPF_NETLIST=$results/6_final.v \
     GPF_SPEF=$results/6_final.spef GPF_LIBS="$(flow_var "${corner}_LIB_FILES")" \
-    GPF_MODEL="$work/abstract/${block}_$corner.lib" \
+    "${model[@]}" \
     GPF_PATHS="$work/paths_${block}_${corner}_$check.rpt" \
     sta -no_init -no_splash -exit scripts/sta.tcl >"$work/sta_${block}_$corner.log" 2>&1 || true
 }
