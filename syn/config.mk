@@ -68,5 +68,9 @@ export MAX_ROUTING_LAYER = M6
 else
 export PDN_TCL = $(GPF_ROOT)/syn/pdn_top.tcl
 export MACRO_PLACE_HALO = 6 6
+# The routability loop of global placement inflates the flat cells, which fill
+# a few percent of the core, and after 42 rounds it still estimated a congestion
+# of 1.3. It is switched off, and global route reports the overflow instead.
+export GPL_ROUTABILITY_DRIVEN = 0
 endif
 endif
