@@ -788,11 +788,30 @@ suite.
        before the block port budgets of the current SDC. Unit runs of
        ``gpf_cadence`` and ``gpf_regs`` with the current SDC meet both
        corners, but the instance has not been synthesized again.
-   * - Assembly settings not run
-     - The assembly's power grid (M7 stripes onto the blocks' M6 pins), its
-       macro halo and the per-corner block models have not been through the
-       flow. A block instance in ``gpf_top`` must take no parameters, because
-       the flow replaces the block by its timing model.
+   * - Assembly only on early abstracts
+     - ``make pnr BLOCK=gpf_top`` has run only on abstracts of placed blocks
+       (``3_place`` to ``5_1_grt``, listed in ``abstracts_gpf_top.txt``), so
+       its block timing is estimated. The power grid reaches every block
+       (only M7 crosses a block, with 78 to 190 M6 to M7 vias per net and
+       block). A block instance in ``gpf_top`` must take no parameters,
+       because the flow replaces the block by its timing model.
+   * - Block clock latency in the assembly
+     - The assembly's clock tree reaches the block clock pins over long
+       wires, one of them loaded with 1.9 pF. After clock tree synthesis the
+       WC latency is 1,858 ps at ``u_had_linker`` against 624 ps at
+       ``u_regs``, the setup WNS is -524 ps and the shortest period is
+       3,649 ps (``4_cts_final.rpt``, run with the repair after clock tree
+       synthesis switched off). Block to block paths also fail hold by up to
+       585 ps at WC.
+   * - Hold and removal at the assembly inputs
+     - The SDC keeps the instance ports on the edge of ``clk_i`` and lets an
+       input change 2% of the period after it, and ``rst_ni`` is timed the
+       same way, but the register tree of the assembly is about 1.4 ns deep
+       at WC. After clock tree synthesis 4,648 endpoints fail hold or
+       removal, the worst removal by 1,121 ps. The
+       flow's hold repair stopped at its buffer limit (RSZ-0060) after
+       11,615 buffers. The minimum input delays of ``gpf_top`` need a
+       decision in the SDC.
    * - One latency for every neighbour
      - Block ports are timed against a neighbour clock 125 ps behind the edge
        of ``clk_i``, the shallowest block tree seen. A neighbour with a deeper
