@@ -775,10 +775,16 @@ suite.
        +16.3 ps, on an input port that drives a macro's write data (``make
        synth TOP=<unit>``). The real figure comes with the clock tree.
    * - Layout not finished
-     - Only ``gpf_sorter`` and ``gpf_puppi_cone`` have been placed, and
-       their detailed routes have not finished yet. The other five blocks and
-       the assembly have not been run, so the routed figures at both corners
-       are still open.
+     - ``gpf_sorter`` and ``gpf_puppi_cone`` are routed and meet every check
+       at both corners (``make pnr``). The other five blocks have not
+       finished detailed route, and the assembly has not been routed, so the
+       instance has no routed figures yet.
+   * - Blocks built with the earlier SDC
+     - Every block layout so far was placed and routed with the block port
+       delays against the ideal edge of ``clk_i``, and only signed off with
+       the neighbour clock. Hold repair put thousands of buffers on block
+       inputs for this (4,507 in ``gpf_em_linker``), which a new layout with
+       the current SDC would not need.
    * - Gate-level test not run
      - ``make gls`` (the stream test and the reset check on the synthesized
        netlist in Icarus) has never run to the end. Only the compile of a
