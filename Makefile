@@ -13,7 +13,7 @@ help:
 	@echo "make mutants  one-line RTL faults of dv/mutants/mutants.tsv, each against its test"
 	@echo "make synth    ORFS synthesis of $(TOP) on ASAP7 with OpenSTA timing (TOP=unit)"
 	@echo "make pnr      ORFS layout of one block to detailed route, figures at both corners (BLOCK=name)"
-	@echo "make gls      top-level stream test on the make synth netlist in Icarus with the ASAP7 cell models"
+	@echo "make gls      stream test on the gate netlists of the assembly and its blocks in Icarus (GPF_LAYOUT_DIR=...)"
 	@echo "make formal   SymbiYosys proofs in formal/"
 	@echo "make clean    remove build/"
 
