@@ -1,17 +1,24 @@
+import argparse
 import sys
+import time
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from common.runner import BUILD_ROOT, macro_models, start_clock
 from gpf_model import generator
 
 from .traffic import FIRST_BX, first_phase0, start
 
-EVENTS = 4
+EVENTS = 60
+PROGRESS_CYCLES = 500
 CONTROL_OUTPUTS = ["trk_tready_o", "had_tready_o", "em_tready_o", "mu_tready_o", "out_tvalid_o",
                    "out_tlast_o", "pready_o", "pslverr_o"]
+
+
+def unknown(signal):
+    return bool(set(str(signal.value)) - {"0", "1"})
 
 
 @cocotb.test()
@@ -37,14 +44,38 @@ async def controls_known_after_reset(dut):
 
     for cycle in range(16):
         await FallingEdge(dut.clk_i)
-        unknown = [name for name in CONTROL_OUTPUTS if set(str(getattr(dut, name).value)) - {"0", "1"}]
-        assert not unknown, f"cycle {cycle} after reset: {', '.join(unknown)} not known"
+        names = [name for name in CONTROL_OUTPUTS if unknown(getattr(dut, name))]
+        assert not names, f"cycle {cycle} after reset: {', '.join(names)} not known"
+
+
+async def watch_outputs(dut, env):
+    """Report the first cycle with an unknown control output, or unknown lane data while it is valid."""
+    while True:
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        names = [name for name in CONTROL_OUTPUTS if unknown(getattr(dut, name))]
+        if not unknown(dut.out_tvalid_o) and int(dut.out_tvalid_o.value) and unknown(dut.out_tdata_o):
+            names.append(f"out_tdata_o ({dut.out_tdata_o.value})")
+        if names:
+            env._error(f"unknown at cycle {env.cycle + 1}: {', '.join(names)}")
+            return
+
+
+async def report_progress(dut, env):
+    begin = time.monotonic()
+    while True:
+        await env.wait_cycle(env.cycle + PROGRESS_CYCLES)
+        seconds = time.monotonic() - begin
+        dut._log.info("cycle %d after %.0f s, %.2f cycles/s", env.cycle, seconds, env.cycle / seconds)
 
 
 @cocotb.test()
 async def full_occupancy_gate_level(dut):
-    """Full capacity on every link for a few events, frames bit-exact with the model."""
+    """Full capacity on every link, events back to back with random lags, frames bit-exact with the model."""
+    begin = time.monotonic()
     env = await start(dut, "full_occupancy_gate_level", EVENTS + 1)
+    cocotb.start_soon(watch_outputs(dut, env))
+    cocotb.start_soon(report_progress(dut, env))
     source = generator.Generator("occupancy")
 
     # The first event only becomes the lock candidate
@@ -53,21 +84,40 @@ async def full_occupancy_gate_level(dut):
     env.plan(generator.stream(events, first_phase0(env), lags), exact=True)
     await env.finish(min_frames=EVENTS)
 
+    seconds = time.monotonic() - begin
+    dut._log.info("MEASURE gls events=%d cycles=%d seconds=%.0f cycles_per_second=%.2f",
+                  EVENTS, env.cycle, seconds, env.cycle / seconds)
+
 
 def main():
+    parser = argparse.ArgumentParser(description="Run the gate-level tests of gpf_top in Icarus")
+    parser.add_argument("--build", required=True, help="folder under the build root")
+    parser.add_argument("sources", nargs="+", type=Path)
+    args = parser.parse_args()
+
     from cocotb_tools.check_results import get_results
     from cocotb_tools.runner import get_runner
 
-    sources = [Path(path).resolve() for path in sys.argv[1:]] + macro_models()
-    build_dir = BUILD_ROOT / "gls"
+    missing = [str(path) for path in args.sources if not path.is_file()]
+    if missing:
+        sys.exit(f"gls FAILED: missing source(s) {', '.join(missing)}")
+    sources = [path.resolve() for path in args.sources] + macro_models()
+    build_dir = BUILD_ROOT / args.build
     sim = get_runner("icarus")
     sim.build(sources=sources, hdl_toplevel="gpf_top", build_dir=build_dir, timescale=("1ns", "1ps"),
-              build_args=["-g2012"])
-    results = sim.test(test_module="tests.top.gls_stream", hdl_toplevel="gpf_top", build_dir=build_dir,
-                       test_dir=build_dir / "run")
+              build_args=["-g2012"], always=True)
+
+    # The cocotb runner exits on a failed test and raises on a stopped simulator
+    try:
+        results = sim.test(test_module="tests.top.gls_stream", hdl_toplevel="gpf_top", build_dir=build_dir,
+                           test_dir=build_dir / "run")
+    except SystemExit as stop:
+        sys.exit(f"gls FAILED: the gate-level tests failed (exit {stop.code}), log above")
+    except RuntimeError as error:
+        sys.exit(f"gls FAILED: the simulation stopped ({error})")
     num_tests, num_failed = get_results(results)
     if num_tests != 2 or num_failed:
-        sys.exit(f"gls FAILED: {num_failed} of {num_tests} gate-level tests failed")
+        sys.exit(f"gls FAILED: {num_failed} of {num_tests} gate-level tests failed, 2 expected to run")
 
 
 if __name__ == "__main__":
