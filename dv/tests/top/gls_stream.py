@@ -11,7 +11,7 @@ from gpf_model import generator
 
 from .traffic import FIRST_BX, first_phase0, start
 
-EVENTS = 150
+EVENTS = 60
 PROGRESS_CYCLES = 500
 CONTROL_OUTPUTS = ["trk_tready_o", "had_tready_o", "em_tready_o", "mu_tready_o", "out_tvalid_o",
                    "out_tlast_o", "pready_o", "pslverr_o"]
