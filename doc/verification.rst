@@ -638,7 +638,7 @@ Planned work
 
 - Placement and routing of the remaining blocks and of the assembly
   (``make pnr``, see the layout notes in ``syn/``).
-- The gate-level stream test on the synthesized netlist (``make gls``).
+- The gate-level stream test again on the final netlists of the layout.
 
 Known issues
 ------------
@@ -785,10 +785,14 @@ suite.
        the neighbour clock. Hold repair put thousands of buffers on block
        inputs for this (4,507 in ``gpf_em_linker``), which a new layout with
        the current SDC would not need.
-   * - Gate-level test not run
-     - ``make gls`` (the stream test and the reset check on the synthesized
-       netlist in Icarus) has never run to the end. Only the compile of a
-       cell-level netlist with the ASAP7 models has been tried.
+   * - Gate-level test on synthesized netlists only
+     - ``make gls`` passed once, with 60 events, on the assembly's first
+       synthesized netlist and the blocks' synthesized netlists, with zero
+       delays. The netlists after placement, clock tree and routing, with
+       their added buffers and resized cells, have not been simulated. The
+       run sends one kind of traffic (full occupancy, lane always ready) and
+       no APB writes, and a repeat through ``make gls`` with the committed
+       script has not finished yet.
    * - Synthesis figures before the port budgets
      - The README's ``make synth`` slacks for ``gpf_top`` come from a run
        before the block port budgets of the current SDC. Unit runs of

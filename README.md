@@ -102,8 +102,9 @@ load, so the slacks show the logic depth only. They come from a run before
 the block port budgets of the current SDC and have not been measured again.
 The instance is laid out block by block (`make pnr BLOCK=<name>`, described
 in [syn/README.rst](syn/README.rst)). Two blocks are routed so far, both made
-with the earlier SDC and signed off with the current one. The other blocks,
-the assembly and the gate-level test (`make gls`) are in the known issues.
+with the earlier SDC and signed off with the current one. The other blocks and
+the assembly are in the known issues. The gate-level test (`make gls`) has
+passed once, on the synthesized netlists of the assembly and its blocks.
 
 The last synthesis run gave 307,838 cells for the instance:
 
@@ -144,7 +145,7 @@ make lint coverage elab mutants formal
 | `make formal` | SymbiYosys proofs of the sorter, the framer, the track claim, the register commit and the link receiver |
 | `make synth` | OpenROAD flow synthesis on ASAP7 at 320 MHz, cells per unit and slack at both corners (outside CI) |
 | `make pnr BLOCK=<name>` | Places and routes one block, or the assembly `gpf_top` from the blocks' abstracts, and reads its routed figures at both corners (outside CI) |
-| `make gls` | Stream test and reset check on the synthesized netlist of the instance in Icarus (outside CI) |
+| `make gls` | Stream test and reset check on the synthesized netlists of the assembly and its blocks in Icarus (outside CI) |
 
 CI runs the suite once, on the coverage models, so `make coverage` stands in
 for `make test` there and fails on any failed test. `.ci/run` installs make
