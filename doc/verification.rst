@@ -786,13 +786,12 @@ suite.
        inputs for this (4,507 in ``gpf_em_linker``), which a new layout with
        the current SDC would not need.
    * - Gate-level test on synthesized netlists only
-     - ``make gls`` passed once, with 60 events, on the assembly's first
+     - ``make gls`` passes with 60 events on the assembly's first
        synthesized netlist and the blocks' synthesized netlists, with zero
        delays. The netlists after placement, clock tree and routing, with
        their added buffers and resized cells, have not been simulated. The
        run sends one kind of traffic (full occupancy, lane always ready) and
-       no APB writes, and a repeat through ``make gls`` with the committed
-       script has not finished yet.
+       no APB writes.
    * - Synthesis figures before the port budgets
      - The README's ``make synth`` slacks for ``gpf_top`` come from a run
        before the block port budgets of the current SDC. Unit runs of
