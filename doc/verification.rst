@@ -775,10 +775,12 @@ suite.
        +16.3 ps, on an input port that drives a macro's write data (``make
        synth TOP=<unit>``). The real figure comes with the clock tree.
    * - Layout not finished
-     - ``gpf_sorter`` and ``gpf_puppi_cone`` are routed and meet every check
-       at both corners (``make pnr``). The other five blocks have not
-       finished detailed route, and the assembly has not been routed, so the
-       instance has no routed figures yet.
+     - ``gpf_sorter``, ``gpf_puppi_cone``, ``gpf_had_linker`` and
+       ``gpf_regs`` are routed and meet every check at both corners (``make
+       pnr``). ``gpf_em_linker``, ``gpf_regionizer`` and ``gpf_pf_arbiter``
+       reached global route but have not finished detailed route, and the
+       assembly has not been routed, so the instance has no routed figures
+       yet.
    * - Blocks built with the earlier SDC
      - Every block layout so far was placed and routed with the block port
        delays against the ideal edge of ``clk_i``, and only signed off with

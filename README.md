@@ -92,16 +92,16 @@ test, and is not declared yet. These targets are missed today:
 | CI run time | about 30 minutes, about 10 for lint, test and elaboration | about 43 minutes at `JOBS=2` on a shared, loaded machine: lint 14 s, coverage 23 min, elaboration 30 s, faults about 14 min, proofs 5 min | `make lint coverage elab mutants formal` |
 | Line and branch coverage | 90% per unit, 95% for the instance | 100% line in every unit, 100% branch except the PUPPI cone at 97.2% (one unreachable arm), instance 100% line and 99.8% branch | `make coverage` |
 | Functional cover points | every point reached | 81 of 81 | `make coverage` |
-| Setup slack at the slow corner (WC), 320 MHz, after routing | at least 0 | routed blocks: `gpf_sorter` +398.9 ps, `gpf_puppi_cone` +379.3 ps; the other blocks and the assembly are not routed yet; +1,414 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
-| Hold slack at the fast corner (BC), after routing | at least 0 | routed blocks: `gpf_sorter` +31.5 ps, `gpf_puppi_cone` +22.0 ps; the other blocks and the assembly are not routed yet; +1.3 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
-| Cells, area and DRC after routing | every block under about 40,000 cells, no DRC | `gpf_sorter` 20,224 cells, 2,887 um2, 0 DRC; `gpf_puppi_cone` 35,187 cells, 4,560 um2, 0 DRC | `make pnr BLOCK=<block>` |
+| Setup slack at the slow corner (WC), 320 MHz, after routing | at least 0 | routed blocks: `gpf_sorter` +398.9 ps, `gpf_puppi_cone` +379.3 ps, `gpf_had_linker` +337.5 ps, `gpf_regs` +255.1 ps; the other three blocks and the assembly are not routed yet; +1,414 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
+| Hold slack at the fast corner (BC), after routing | at least 0 | routed blocks: `gpf_sorter` +31.5 ps, `gpf_puppi_cone` +22.0 ps, `gpf_had_linker` +24.0 ps, `gpf_regs` +33.4 ps; the other three blocks and the assembly are not routed yet; +1.3 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
+| Cells, area and DRC after routing | every block under about 40,000 cells, no DRC | `gpf_sorter` 20,224 cells, 2,887 um2, 0 DRC; `gpf_puppi_cone` 35,187 cells, 4,560 um2, 0 DRC; `gpf_had_linker` 27,879 cells, 3,387 um2, 0 DRC; `gpf_regs` 19,319 cells, 2,442 um2, 0 DRC | `make pnr BLOCK=<block>` |
 | Cells per unit | about 30,000 (plan budget) | at most 26,639 (arbiter), except each PUPPI cone slice at 34,808 | `make synth` |
 
 `make synth` times the synthesized netlist with an ideal clock and no wire
 load, so the slacks show the logic depth only. They come from a run before
 the block port budgets of the current SDC and have not been measured again.
 The instance is laid out block by block (`make pnr BLOCK=<name>`, described
-in [syn/README.rst](syn/README.rst)). Two blocks are routed so far, both made
+in [syn/README.rst](syn/README.rst)). Four blocks are routed so far, all made
 with the earlier SDC and signed off with the current one. The other blocks and
 the assembly are in the known issues. The gate-level test (`make gls`) has
 passed once, on the synthesized netlists of the assembly and its blocks.
