@@ -853,6 +853,10 @@ suite.
    * - Register-file macros in one view
      - The macros have one typical timing view, read at both corners (design
        review L4).
+   * - Run time of the sorter and cone layouts
+     - Their synthesis step log was cut short by a rerun that was stopped, so
+       ``make pnr`` reports their run time and memory as unknown. Their
+       netlists and later results are from the first run.
    * - Stale layout steps
      - ``make pnr`` keeps old results after a change of the flow
        configuration or its hook scripts (design review L7).
