@@ -58,8 +58,8 @@ known issues in [doc/verification.rst](doc/verification.rst). Software includes
 ## Measured results
 
 Every feature of the requirements is built and tested at the top level.
-Release 1.0 waits for the routed layout of the assembly and the gate-level
-test, and is not declared yet. These targets are missed today:
+Release 1.0 waits for the routed layout of three blocks and of the assembly,
+and is not declared yet. These targets are missed today:
 
 - The CI run took about 43 minutes at `JOBS=2` against the half hour aimed
   at. `make coverage` alone took 23 minutes, so the ten minutes aimed at for
