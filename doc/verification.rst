@@ -688,10 +688,11 @@ suite.
        subtraction tests ``pt >= pt_em`` in place of ``pt > pt_em``, and both
        branches give 0 at equality.
    * - CI run time
-     - The five CI targets took about 43 minutes in all at ``JOBS=2`` on a
-       shared, loaded machine, against the half hour aimed at. ``make
-       coverage`` alone took 23 minutes, so the suite also misses the ten
-       minutes aimed at for lint, test and elaboration. ``puppi_accuracy``
+     - ``.ci/run`` took 19 minutes with ``JOBS=4`` on eight cores and 29
+       minutes with ``JOBS=2`` beside running layouts, and has not been timed
+       on a two-core machine. ``make coverage`` alone took 11 min 40 s with
+       four workers, so the suite misses the ten minutes aimed at for lint,
+       test and elaboration. ``puppi_accuracy``
        and the five ``puppi_range_*`` runs take about 19 minutes of worker
        time.
    * - Balance of the fault table

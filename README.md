@@ -61,9 +61,11 @@ Every feature of the requirements is built and tested at the top level.
 Release 1.0 waits for the routed layout of three blocks and of the assembly,
 and is not declared yet. These targets are missed today:
 
-- The CI run took about 43 minutes at `JOBS=2` against the half hour aimed
-  at. `make coverage` alone took 23 minutes, so the ten minutes aimed at for
-  lint, test and elaboration are missed as well.
+- The ten minutes aimed at for lint, test and elaboration are missed, because
+  `make coverage`, which stands in for `make test`, alone took 11 min 40 s
+  with four workers. The whole CI run took 19 minutes with four workers on
+  eight cores and 29 minutes with two workers on a loaded machine, against
+  the half hour aimed at. It has not been timed on a two-core machine.
 - Half of the faults should sit in control logic, but 17 of the 50 rows do.
   The first 30 rows held 17, and the 20 rows added later were drawn from
   arithmetic on data.
@@ -89,7 +91,7 @@ and is not declared yet. These targets are missed today:
 | Lint of the simulation and synthesis builds | Verilator `-Wall` and slang clean, every waiver with a reason | clean on both builds, two waivers with reasons | `make lint` |
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
 | Gate-level netlist | one top-level test passes, every control output known after reset from X | both tests pass on the synthesized netlists of the assembly and its blocks, bit-exact with the model (60 events, 3,601 cycles, 23 min in Icarus) | `make gls` |
-| CI run time | about 30 minutes, about 10 for lint, test and elaboration | about 43 minutes at `JOBS=2` on a shared, loaded machine: lint 14 s, coverage 23 min, elaboration 30 s, faults about 14 min, proofs 5 min | `make lint coverage elab mutants formal` |
+| CI run time | about 30 minutes, about 10 for lint, test and elaboration | 19 min with `JOBS=4` on eight cores (coverage 11 min 40 s), 29 min with `JOBS=2` beside running layouts; not timed on two cores | `.ci/run` (`make lint coverage elab mutants formal`) |
 | Line and branch coverage | 90% per unit, 95% for the instance | 100% line in every unit, 100% branch except the PUPPI cone at 97.2% (one unreachable arm), instance 100% line and 99.8% branch | `make coverage` |
 | Functional cover points | every point reached | 81 of 81 | `make coverage` |
 | Setup slack at the slow corner (WC), 320 MHz, after routing | at least 0 | routed blocks: `gpf_sorter` +398.9 ps, `gpf_puppi_cone` +379.3 ps, `gpf_had_linker` +337.5 ps, `gpf_regs` +255.1 ps; the other three blocks and the assembly are not routed yet; +1,414 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
