@@ -28,13 +28,14 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # HARD BLOCKS
 # scripts/pnr.sh sets BLOCK. The assembly takes each block of GPF_HARD_BLOCKS
-# as a macro from its routed abstract LEF and the timing model that pnr.sh
-# writes for each corner.
+# as a macro, from the abstract LEF and the timing model per corner that
+# pnr.sh unpacks into $(WORK_HOME)/abstract from the block's files under
+# syn/blocks.
 ifneq ($(BLOCK),)
 GPF_HARD_BLOCKS ?= $(if $(filter gpf_top,$(BLOCK)),gpf_puppi_cone gpf_had_linker gpf_em_linker \
   gpf_pf_arbiter gpf_sorter gpf_regionizer gpf_regs)
 GPF_MODELS = $(foreach b,$(GPF_HARD_BLOCKS),$(WORK_HOME)/abstract/$(b))
-export ADDITIONAL_LEFS += $(foreach b,$(GPF_HARD_BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(b)/$(FLOW_VARIANT)/$(b).lef)
+export ADDITIONAL_LEFS += $(addsuffix .lef,$(GPF_MODELS))
 export ADDITIONAL_LIBS += $(addsuffix _WC.lib,$(GPF_MODELS))
 # Synthesis takes the ports of a block from its model. Its RTL stays out,
 # because read_slang hands every parameter, localparam and genvar of a module
@@ -61,22 +62,13 @@ export PRE_GLOBAL_PLACE_TCL = $(GPF_ROOT)/syn/unbuffered_reset.tcl
 endif
 
 # A block routes up to M6 and has its power pins on M6, so the assembly can
-# route over it on M7 and feed its grid from there.
+# route over it on M7 and feed its grid from there. The assembly's own
+# settings are kept apart, so that tuning them leaves the block layouts
+# current.
 ifneq ($(BLOCK),)
 ifeq ($(GPF_HARD_BLOCKS),)
 export MAX_ROUTING_LAYER = M6
 else
-export PDN_TCL = $(GPF_ROOT)/syn/pdn_top.tcl
-export MACRO_PLACE_HALO = 6 6
-# The routability loop of global placement inflates the flat cells, which fill
-# a few percent of the core, and after 42 rounds it still estimated a congestion
-# of 1.3. It is switched off, and global route reports the overflow instead.
-export GPL_ROUTABILITY_DRIVEN = 0
-# The clock tree groups up to four blocks on one leaf across 200 um by default,
-# which put 2.9 ns of latency and a 6 ns slew on the block clock pins. Pairs of
-# blocks within 30 um bring the worst block latency down to 1.5 ns. A single
-# block per leaf (size 1) crashes clock tree synthesis.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
-  -macro_clustering_max_diameter 30
+include $(GPF_ROOT)/syn/assembly.mk
 endif
 endif

@@ -35,20 +35,38 @@ set output_min 0
 # the period, so that our own tree does not use up the port budget. Against
 # the ideal edge every block input needed hold buffers as deep as the whole
 # tree. One latency serves setup and hold, because a range would be read as
-# on-chip variation and hold every output for the deepest tree. The instance
-# ports keep the edge of clk_i at the port.
+# on-chip variation and hold every output for the deepest tree.
+#
+# On the chip the logic around the instance hangs on the same balanced tree as
+# our own flops, so the instance ports are timed from the clock as it reaches
+# a flop of the instance. The reference is the clock pin of the framer's
+# output valid flop, and after CTS its propagated arrival is the instance's
+# insertion delay. With an ideal clock the reference is the edge of clk_i.
+set reference_pin {}
 if {$design eq "gpf_top"} {
   set port_clock clk_i
+  set reference_pin [get_pins -quiet {u_framer.out_valid_q*/CLK}]
+  if {[llength $reference_pin] != 1} {
+    error "constraints.sdc: no single clock pin of the framer's out_valid_q flop"
+  }
 } else {
   set port_clock clk_neighbour
   create_clock -name $port_clock -period $clk_period
   set_clock_latency -source [expr {0.04 * $clk_period}] [get_clocks $port_clock]
 }
+proc port_delay {kind bound value ports} {
+  global port_clock reference_pin
+  set options [list -$bound $value -clock $port_clock]
+  if {[llength $reference_pin] > 0} {
+    lappend options -reference_pin $reference_pin
+  }
+  set_${kind}_delay {*}$options $ports
+}
 
-set_input_delay -max $input_max -clock $port_clock $inputs
-set_input_delay -min $input_min -clock $port_clock $inputs
-set_output_delay -max $output_max -clock $port_clock $outputs
-set_output_delay -min $output_min -clock $port_clock $outputs
+port_delay input max $input_max $inputs
+port_delay input min $input_min $inputs
+port_delay output max $output_max $outputs
+port_delay output min $output_min $outputs
 
 # APB ACCESS PHASE
 # prdata_o and pslverr_o answer in the access phase from paddr_i and the other
@@ -58,8 +76,8 @@ set apb_inputs [get_ports -quiet {paddr_i* psel_i penable_i pwrite_i pwdata_i* p
 set apb_outputs [get_ports -quiet {prdata_o* pslverr_o}]
 if {[llength $apb_outputs] > 0} {
   set apb_share [expr {$design eq "gpf_top" ? 0.2 : 0.3}]
-  set_input_delay -max [expr {$apb_share * $clk_period}] -clock $port_clock $apb_inputs
-  set_output_delay -max [expr {$apb_share * $clk_period}] -clock $port_clock $apb_outputs
+  port_delay input max [expr {$apb_share * $clk_period}] $apb_inputs
+  port_delay output max [expr {$apb_share * $clk_period}] $apb_outputs
 }
 
 # COMMIT DECISION
@@ -68,11 +86,11 @@ if {[llength $apb_outputs] > 0} {
 # at 70%, which leaves 30% for the commit_now_d logic there.
 set take_output [get_ports -quiet commit_take_o]
 if {[llength $take_output] > 0} {
-  set_output_delay -max [expr {0.35 * $clk_period}] -clock $port_clock $take_output
+  port_delay output max [expr {0.35 * $clk_period}] $take_output
 }
 set take_input [get_ports -quiet commit_take_i]
 if {[llength $take_input] > 0} {
-  set_input_delay -max [expr {0.7 * $clk_period}] -clock $port_clock $take_input
+  port_delay input max [expr {0.7 * $clk_period}] $take_input
 }
 
 # PORT ELECTRICAL

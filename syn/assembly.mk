@@ -1,0 +1,16 @@
+# ASSEMBLY
+# Read by config.mk for gpf_top with its hard blocks.
+export PDN_TCL = $(GPF_ROOT)/syn/pdn_top.tcl
+export MACRO_PLACE_HALO = 6 6
+
+# The routability loop of global placement inflates the flat cells, which fill
+# a few percent of the core, and after 42 rounds it still estimated a congestion
+# of 1.3. It is switched off, and global route reports the overflow instead.
+export GPL_ROUTABILITY_DRIVEN = 0
+
+# The clock tree groups up to four blocks on one leaf across 200 um by default,
+# which put 2.9 ns of latency and a 6 ns slew on the block clock pins. Pairs of
+# blocks within 30 um bring the worst block latency down to 1.5 ns. A single
+# block per leaf (size 1) crashes clock tree synthesis.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
+  -macro_clustering_max_diameter 30
