@@ -112,12 +112,16 @@ eight valid bytes.
 Port timing
 ~~~~~~~~~~~
 
-Every port is timed against the rising edge of ``clk_i`` at 3,125 ps. Every
-output except ``prdata_o`` and ``pslverr_o`` comes straight from a flop. These
-two answer in the APB access phase from ``paddr_i`` and the other APB inputs
-without a register, so the APB master and the read decode share the period.
-The layout constraints (``make pnr``) assume the figures below, in picoseconds
-after the edge, and the integrator's logic and wires must meet them.
+Every port is timed against the rising edge of ``clk_i`` at 3,125 ps as it
+reaches the flops of the instance, which is the edge at the ``clk_i`` pin plus
+the instance's clock insertion delay. The logic around the instance, the
+driver of ``rst_ni`` included, is expected to hang on the same balanced clock
+tree, so its edge arrives together with ours. Every output except
+``prdata_o`` and ``pslverr_o`` comes straight from a flop. These two answer in
+the APB access phase from ``paddr_i`` and the other APB inputs without a
+register, so the APB master and the read decode share the period. The layout
+constraints (``make pnr``) assume the figures below, in picoseconds after that
+edge, and the integrator's logic and wires must meet them.
 
 .. list-table::
    :header-rows: 1
