@@ -38,3 +38,47 @@ macro_models() {
   fi
   printf '%s\n' "${models[@]}"
 }
+
+# Blocks that a layout takes as macros, from the flow configuration
+hard_blocks_of() {
+  # shellcheck disable=SC2016
+  make -s --no-print-directory -f syn/config.mk BLOCK="$1" \
+    --eval 'gpf-hard-blocks: ; @echo $(GPF_HARD_BLOCKS)' gpf-hard-blocks
+}
+
+# Fail on kept layout files of a block that are missing, altered or made from
+# other sources than those of this tree
+check_kept() {
+  local block=$1 kept=syn/blocks/$1 recorded current name hash
+  if [[ ! -f $kept/MANIFEST ]]; then
+    echo "error: $block has no kept layout ($kept/MANIFEST is missing), run make pnr BLOCK=$block" >&2
+    return 1
+  fi
+  while read -r hash name; do
+    if [[ ! -f $kept/$name ]]; then
+      echo "error: $kept/$name is listed in its MANIFEST but missing" >&2
+      return 1
+    fi
+    if [[ $(sha256sum "$kept/$name" | cut -d' ' -f1) != "$hash" ]]; then
+      echo "error: $kept/$name differs from the hash in its MANIFEST" >&2
+      return 1
+    fi
+  done < <(sed -n 's/^file //p' "$kept/MANIFEST")
+
+  recorded=$(sed -n 's/^digest //p' "$kept/MANIFEST")
+  current=$(scripts/layout_digest.sh "$block") || return 1
+  if [[ $recorded == "$current" ]]; then
+    return 0
+  fi
+  echo "error: the kept layout of $block is stale, its digest is $recorded and this tree gives $current:" >&2
+  awk '
+    FNR == 1 { file++ }
+    { hash = $1; $1 = ""; name = substr($0, 2) }
+    file == 1 { kept[name] = hash; next }
+    !(name in kept) { print "  " name " is new"; next }
+    kept[name] != hash { print "  " name " changed" }
+    { delete kept[name] }
+    END { for (name in kept) print "  " name " is gone" }
+  ' <(sed -n 's/^input //p' "$kept/MANIFEST") <(scripts/layout_digest.sh --inputs "$block") >&2
+  return 1
+}

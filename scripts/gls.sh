@@ -1,17 +1,16 @@
 #!/usr/bin/env bash
 set -euo pipefail
 cd "$(dirname "$0")/.."
+source scripts/common.sh
 
 : "${FLOW_HOME:?must point to the OpenROAD flow scripts}"
-layout=${GPF_LAYOUT_DIR:-$PWD/build/pnr}
-assembly=${GPF_ASSEMBLY_DIR:-$layout}
 flat=${GPF_GLS_FLAT:-gates}
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-blocks=(gpf_puppi_cone gpf_had_linker gpf_em_linker gpf_pf_arbiter gpf_sorter gpf_regionizer gpf_regs)
+read -ra blocks <<<"$(hard_blocks_of gpf_top)"
 
-# The flat part of gpf_top comes from the assembly's synthesized netlist. A
-# mixed run takes it from the RTL through Yosys instead, for bring-up before
-# the assembly has been synthesized, and never counts as the gate-level result.
+# The flat part of gpf_top comes from the assembly's routed netlist. A mixed
+# run takes it from the RTL through Yosys instead, for bring-up before the
+# assembly has been routed, and never counts as the gate-level result.
 case $flat in
   gates) build=gls name="gls" ;;
   rtl) build=gls_mixed name="gls MIXED (flat part of gpf_top from RTL)" ;;
@@ -25,24 +24,28 @@ netlists=$work/netlist
 rm -rf "$netlists"
 mkdir -p "$netlists"
 
-# A netlist is copied only after its synthesis step has finished, because a
-# layout run writes 1_synth.odb after the netlist.
-copy_netlist() {
-  local results=$1/results/asap7/$2/base
-  if [[ ! -f $results/1_2_yosys.v || ! $results/1_synth.odb -nt $results/1_2_yosys.v ]]; then
-    echo "gls FAILED: no finished synthesis of $2 in $results, run make pnr BLOCK=$2" >&2
-    exit 1
+# KEPT LAYOUTS
+# Every routed netlist comes from syn/blocks and must have been made from the
+# sources of this tree. All of them are checked before the run fails.
+layouts=("${blocks[@]}")
+if [[ $flat == gates ]]; then
+  layouts+=(gpf_top)
+fi
+stale=()
+for layout in "${layouts[@]}"; do
+  if check_kept "$layout"; then
+    gzip -dc "syn/blocks/$layout/$layout.v.gz" >"$netlists/$layout.v"
+  else
+    stale+=("$layout")
   fi
-  cp "$results/1_2_yosys.v" "$netlists/$2.v"
-}
+done
+if ((${#stale[@]})); then
+  echo "$name FAILED: no current routed netlist of ${stale[*]}" >&2
+  exit 1
+fi
 
 # NETLISTS
-for block in "${blocks[@]}"; do
-  copy_netlist "$layout" "$block"
-done
 if [[ $flat == gates ]]; then
-  copy_netlist "$assembly" gpf_top
-
   # A block or macro must reach the simulation as its own model, never as a stub
   for module in "${blocks[@]}" fakeregfile_64x64 fakeregfile_128x64; do
     if grep -q "^module $module\b" "$netlists/gpf_top.v"; then

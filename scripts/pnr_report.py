@@ -70,6 +70,11 @@ class ReportError(Exception):
 
 
 def read(path):
+    # Kept layouts hold the larger files gzipped
+    packed = path.with_name(path.name + ".gz")
+    if not path.is_file() and packed.is_file():
+        with gzip.open(packed, "rt", errors="replace") as stream:
+            return stream.read()
     if not path.is_file():
         raise ReportError(f"{path} is missing")
     return path.read_text(errors="replace")
@@ -282,7 +287,8 @@ def cell_report(path, text):
 
 def step_times(logs):
     # Every step log of the flow ends with the elapsed time and peak memory of its tool
-    steps = sorted(logs.glob("[1-6]_*.log"))
+    found = [*logs.glob("[1-6]_*.log"), *logs.glob("[1-6]_*.log.gz")]
+    steps = sorted(path.with_name(path.name.removesuffix(".gz")) for path in found)
     if not steps:
         raise ReportError(f"{logs} has no step logs")
     seconds, kbytes = 0.0, 0
@@ -307,9 +313,12 @@ def step_times(logs):
     return seconds / 60, kbytes / 2**20
 
 
-def figures(work, block):
+def figures(work, block, models=True):
     logs = work / "logs" / "asap7" / block / "base"
     reports = work / "reports" / "asap7" / block / "base"
+    # A kept layout (syn/blocks/<block>) has its logs and reports one level up
+    if (work / "MANIFEST").is_file():
+        logs, reports = work / "logs", work / "reports"
     result = {}
 
     # TIMING
@@ -328,8 +337,11 @@ def figures(work, block):
     for key in ("slew", "capacitance", "fanout"):
         result[key] = f"{worst[key]}/{best[key]}"
     result["shared"] = sorted(set(worst["shared"]) | set(best["shared"]))
-    libraries = {corner: sta_log(work, block, corner)[1]["library"] for corner in ("WC", "BC")}
-    check_models(work, block, libraries)
+    # The assembly has no parent, so it has no timing models
+    if models:
+        libraries = {corner: sta_log(work, block, corner)[1]["library"]
+                     for corner in ("WC", "BC")}
+        check_models(work, block, libraries)
 
     # AREA
     path = logs / "6_report.log"
@@ -383,13 +395,17 @@ def failures(result):
 
 
 def main():
-    if len(sys.argv) < 3:
-        sys.exit("usage: pnr_report.py <work folder> <block> [block ...]")
-    work = Path(sys.argv[1])
+    arguments = sys.argv[1:]
+    assembly = arguments[:1] == ["--assembly"]
+    if assembly:
+        arguments.pop(0)
+    if len(arguments) < 2:
+        sys.exit("usage: pnr_report.py [--assembly] <work folder> <block> [block ...]")
+    work = Path(arguments[0])
     rows = []
     try:
-        for block in sys.argv[2:]:
-            rows.append((block, figures(work, block)))
+        for block in arguments[1:]:
+            rows.append((block, figures(work, block, models=not assembly)))
     except ReportError as error:
         sys.exit(f"pnr FAILED: {error}")
 
