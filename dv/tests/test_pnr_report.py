@@ -1,3 +1,4 @@
+import gzip
 import re
 import subprocess
 import sys
@@ -256,3 +257,49 @@ def test_planted_fault_fails(work, fault):
     assert result.returncode != 0, f"passed with {fault}:\n{result.stdout}"
     assert "pnr FAILED" in result.stderr
     assert message in result.stderr, result.stderr
+
+
+# KEPT LAYOUTS
+def keep(work, kept):
+    """Lays a work folder out as make pnr keeps it under syn/blocks, with the
+    logs and models gzipped and the sta logs plain."""
+    base = f"asap7/{BLOCK}/base"
+    plain = {f"sta_{BLOCK}_{corner}.log": f"sta_{BLOCK}_{corner}.log" for corner in CORNERS}
+    packed = {f"abstract/{BLOCK}_{corner}.lib": f"abstract/{BLOCK}_{corner}.lib"
+              for corner in CORNERS}
+    packed |= {f"logs/{base}/{name}": f"logs/{name}" for name in ("6_report.log", "5_2_route.log")}
+    plain[f"reports/{base}/5_route_drc.rpt"] = "reports/5_route_drc.rpt"
+    for files, opener in ((plain, open), (packed, gzip.open)):
+        for source, target in files.items():
+            path = kept / (target + (".gz" if opener is gzip.open else ""))
+            path.parent.mkdir(parents=True, exist_ok=True)
+            with opener(path, "wt") as stream:
+                stream.write((work / source).read_text())
+    (kept / "MANIFEST").write_text(f"block {BLOCK}\n")
+    return kept
+
+
+def test_kept_layout_gives_the_same_figures(work, tmp_path_factory):
+    kept = keep(work, tmp_path_factory.mktemp("kept"))
+    from_work, from_kept = run(work), run(kept)
+    assert from_work.returncode == 0, from_work.stderr
+    assert from_kept.returncode == 0, from_kept.stderr
+    assert from_kept.stdout == from_work.stdout
+
+
+def test_kept_layout_without_route_log_fails(work, tmp_path_factory):
+    kept = keep(work, tmp_path_factory.mktemp("kept"))
+    (kept / "logs" / "5_2_route.log.gz").unlink()
+    result = run(kept)
+    assert result.returncode != 0
+    assert "5_2_route.log is missing" in result.stderr, result.stderr
+
+
+def test_assembly_is_read_without_models(work):
+    for corner in CORNERS:
+        model(corner)(work).unlink()
+    assert "_WC.lib is missing" in run(work).stderr
+    result = subprocess.run([sys.executable, str(SCRIPT), "--assembly", str(work), BLOCK],
+                            capture_output=True, text=True, timeout=60)
+    assert result.returncode == 0, result.stderr
+    assert "266.0" in result.stdout
