@@ -12,8 +12,8 @@ help:
 	@echo "make elab     Yosys check of $(TOP) for latches, loops and driver faults (TOP=unit)"
 	@echo "make mutants  one-line RTL faults of dv/mutants/mutants.tsv, each against its test"
 	@echo "make synth    ORFS synthesis of $(TOP) on ASAP7 with OpenSTA timing (TOP=unit)"
-	@echo "make pnr      ORFS layout of one block to detailed route, figures at both corners (BLOCK=name)"
-	@echo "make gls      stream test on the gate netlists of the assembly and its blocks in Icarus (GPF_LAYOUT_DIR=...)"
+	@echo "make pnr      ORFS layout of one block to detailed route, figures at both corners, kept in syn/blocks (BLOCK=name)"
+	@echo "make gls      stream test on the routed netlists of the assembly and its blocks from syn/blocks in Icarus"
 	@echo "make formal   SymbiYosys proofs in formal/"
 	@echo "make clean    remove build/"
 

@@ -308,5 +308,5 @@ owners of the files.
        recovery and removal, while that of ``gpf_puppi_cone`` does not.
      - low
      - Remove the block's results before a run, or make the flow files
-       dependencies of the first step. Open.
+       dependencies of the first step. Fixed (layout notes, Running).
      - ``make pnr BLOCK=gpf_sorter`` (report ``2_floorplan_final.rpt``)
