@@ -39,15 +39,20 @@ set output_min 0
 #
 # On the chip the logic around the instance hangs on the same balanced tree as
 # our own flops, so the instance ports are timed from the clock as it reaches
-# a flop of the instance. The reference is the clock pin of the framer's
-# output valid flop, and after CTS its propagated arrival is the instance's
-# insertion delay. With an ideal clock the reference is the edge of clk_i.
+# a flop of the instance. The reference is the clock pin of the flop behind
+# out_tvalid_o, found through the netlist because synthesis names it after
+# the port or the register. After CTS its propagated arrival is the
+# instance's insertion delay, and with an ideal clock it is the edge of clk_i.
 set reference_pin {}
 if {$design eq "gpf_top"} {
   set port_clock clk_i
-  set reference_pin [get_pins -quiet {u_framer.out_valid_q*/CLK}]
+  foreach pin [get_fanin -to [get_ports out_tvalid_o] -startpoints_only -flat] {
+    if {[string match */CLK [get_full_name $pin]]} {
+      lappend reference_pin $pin
+    }
+  }
   if {[llength $reference_pin] != 1} {
-    error "constraints.sdc: no single clock pin of the framer's out_valid_q flop"
+    error "constraints.sdc: out_tvalid_o does not come from exactly one flop"
   }
 } else {
   set port_clock clk_neighbour
