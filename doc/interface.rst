@@ -707,23 +707,40 @@ Configuration and commit
 
 Configuration registers are shadow copies. Writing them changes nothing in the
 datapath. Writing 1 to ``COMMIT`` bit 0 hands the shadow values to the
-datapath:
+datapath, and ``COMMIT_PENDING`` and ``COMMIT_BUSY`` read 1 from the next
+cycle. An event is in flight from its phase 0 ``P`` up to cycle ``P + 254``.
+What follows depends on whether an event is in flight in the cycle ``C`` of
+the ``COMMIT`` access.
 
-- ``COMMIT_PENDING`` and ``COMMIT_BUSY`` read 1 from the next cycle.
-- The first event whose phase 0 is at or after the cycle of the ``COMMIT``
-  access takes the token. That event and every later one run with the new
-  values, end to end and on every link.
+When an event is in flight in cycle ``C``, an event whose phase 0 is ``C``
+included, the commit waits for a token:
+
+- The first event whose phase 0 is at or after ``C`` takes the token. That
+  event and every later one run with the new values, end to end and on every
+  link.
 - ``COMMIT_PENDING`` clears when the token is taken. ``COMMIT_BUSY`` clears
   after the frame decision of the token's event, written or dropped, and reads
-  0 from cycle ``P + 255``, where ``P`` is that event's phase 0. An event is in
-  flight from its phase 0 up to cycle ``P + 254``.
-- If no event is in flight and none starts, the commit applies at once and both
-  bits clear in the second cycle after the access, so the next APB read
-  already sees them low.
+  0 from cycle ``P + 255``, where ``P`` is that event's phase 0.
+
+When no event is in flight in cycle ``C``, the commit applies at once:
+
+- Every event whose phase 0 is after ``C`` runs wholly with the new values.
+  No event takes a token.
+- Both bits read 1 in cycle ``C + 1`` and 0 from cycle ``C + 2``, so the next
+  APB access already sees them low and a shadow write is accepted again.
+
+The latest such access for an event at phase 0 ``P`` is in cycle ``P - 1``.
+That event then runs with the new values, while both bits read 0 from cycle
+``P + 1``. Shadow writes accepted while it is in flight do not reach it.
+
+Note that while the timer is locked an event is always in flight, because one
+starts at every phase 0. A commit therefore applies at once only while the
+timer hunts and the events of an earlier lock have left the pipeline, and the
+next phase 0 is the cycle of the header that confirms the lock.
 
 Shadow writes are refused while ``COMMIT_BUSY`` is 1, so one commit never mixes
-two settings. So the configuration of event *k* is the shadow content at the
-latest ``COMMIT`` access in a cycle at or before its phase 0, or the reset
+two settings. The configuration of event *k* is therefore the shadow content at
+the latest ``COMMIT`` access in a cycle at or before its phase 0, or the reset
 values if there was none.
 
 Counters
@@ -961,6 +978,9 @@ Where requests meet
      - The counter holds the increment
    * - ``COMMIT`` access in the phase-0 cycle of an event
      - That event takes the token
+   * - ``COMMIT`` access in the cycle before a phase 0, with no event in flight
+     - Applied at once. The event at that phase 0 runs with the new values
+       without a token
    * - Shadow or ``COMMIT`` write while ``COMMIT_BUSY`` is 1
      - Refused with ``pslverr_o``, counted
    * - Two link errors in one event

@@ -72,6 +72,8 @@ class Result:
     unsettled: set = field(default_factory=set)      # counters whose end value depends on internal timing
     started: int = 0
     warnings: list = field(default_factory=list)
+    commit_busy: Timeline | None = None              # STATUS bits on their own, for reads near a lock
+    commit_pending: Timeline | None = None
 
 
 def check_trace(trace):
@@ -147,7 +149,8 @@ class Model:
         settled = {name: counters.nominal(name, end + 1) for name in COUNTER_NAMES}
         unsettled = {name for name in COUNTER_NAMES if counters.read(name, end + 1) is None}
         return Result(events=events, frames=frames, counters=settled, apb_reads=reads, lock_log=cadence.lock_log,
-                      apb_responses=responses, unsettled=unsettled, started=len(starts), warnings=apb.warnings)
+                      apb_responses=responses, unsettled=unsettled, started=len(starts), warnings=apb.warnings,
+                      commit_busy=apb.tracker.busy, commit_pending=apb.tracker.pending)
 
     def build_event(self, start, config, link_events, counters):
         stored = {}

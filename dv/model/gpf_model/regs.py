@@ -271,14 +271,11 @@ class CommitTracker:
                 self.busy.set(last + 1, None, 0)
                 self.pending.set(last + 1, None, 0)
             return
-        # Idle commit applies at once, but the spec gives no cycle for the bits to clear
-        last = cycle + 4
-        if token is not None and token <= cycle + 8:
-            last = token + BUSY_LAST
-        self.busy.set(cycle + 1, last, None)
-        self.pending.set(cycle + 1, last, None)
-        self.busy.set(last + 1, None, 0)
-        self.pending.set(last + 1, None, 0)
+        # Idle commit applies at once, also one cycle before a phase 0
+        self.busy.set(cycle + 1, cycle + 1, 1)
+        self.pending.set(cycle + 1, cycle + 1, 1)
+        self.busy.set(cycle + 2, None, 0)
+        self.pending.set(cycle + 2, None, 0)
 
 
 def run_apb_writes(accesses, phase0s, counters):

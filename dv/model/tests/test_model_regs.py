@@ -84,6 +84,31 @@ def test_commit_in_phase0_cycle_takes_that_event():
     assert by_phase0[phase0] == 172 and by_phase0[phase0 + 48] == 50
 
 
+@pytest.mark.parametrize("offset", [-2, -1, 0])
+def test_commit_next_to_first_phase0(offset):
+    commit = LOCK + offset
+    apb = [write(commit - 10, REGION_CORE, (80 << 16) | 60), write(commit, 0x00C, 1),
+           write(commit + 2, REGION_CORE, (80 << 16) | 90), read(LOCK + 30, STATUS), read(LOCK + 300, APB_ERRORS)]
+    result = run(apb)
+    by_phase0 = {event.phase0: event.config["core_eta_half"] for event in result.events}
+    assert by_phase0[LOCK] == 60 and by_phase0[LOCK + 48] == 60
+    assert result.commit_busy.at(commit + 1) == 1
+
+    # Before the phase 0 nothing is in flight, so the commit applies at once
+    if offset < 0:
+        assert result.commit_pending.at(commit + 1) == 1
+        assert result.commit_busy.at(commit + 2) == 0 and result.commit_pending.at(commit + 2) == 0
+        assert result.apb_responses[2] == (0, 0)
+        assert result.apb_responses[3] == (1, 0)
+        assert result.apb_responses[4] == (0, 0)
+    else:
+        assert result.commit_busy.at(LOCK + 254) == 1 and result.commit_busy.at(LOCK + 255) == 0
+        assert result.commit_pending.at(LOCK + 9) == 0
+        assert result.apb_responses[2] == (0, 1)
+        assert result.apb_responses[3] == (3, 0)
+        assert result.apb_responses[4] == (1, 0)
+
+
 def test_counter_clear_keeps_same_cycle_increment():
     decision = LOCK + 48 * 4 + 253
     apb = [read(decision - 1, FRAMES), write(decision, 0x008, 1), read(decision + 1, FRAMES),
