@@ -1,8 +1,9 @@
 import cocotb
 import pytest
+from gpf_model import Model
 
 from . import stimulus as st
-from .registers import REG, region_center
+from .registers import REG, STATUS_COMMIT_BUSY, STATUS_COMMIT_PENDING, region_center
 from .traffic import commit, first_phase0, random_events, rng_for, run_module, settle, start, wait_not_busy
 
 
@@ -73,9 +74,157 @@ async def shadow_write_refused_while_busy(dut):
     assert len(refused_writes(env)) >= 6, "the model expects fewer than six refused writes"
 
 
+# COMMIT NEXT TO THE PHASE 0 OF A LOCK
+
+BEFORE_GAP = 6          # grid slots with events, the first one only a lock candidate
+CANDIDATE = 13          # grid slot of the first header after the gap
+AFTER_LOCK = 14         # events from the confirming header on
+NEW_SETTINGS = {"REGION_CENTER": region_center(40, -30), "THR_HADRON": 30}
+LATE_SETTINGS = {"REGION_CENTER": region_center(-25, 17), "THR_HADRON": 9}
+STATUS_STEPS = (2, 4, 6, 8, 10, 12)
+LATE_COMMIT_SLOT = 6    # events after the lock, the later token commit lands inside this one
+
+
+def status_reads(env):
+    return {access[0]: access[5] for access in env.segment.apb if not access[1] and access[2] == REG["STATUS"]}
+
+
+def commit_bit_problems(env, cycles, pending_open):
+    """COMMIT_BUSY and COMMIT_PENDING of each STATUS read against the model, LOCKED aside.
+
+    LOCKED has no model value in the first cycles of a lock, so the whole
+    word is not judged there by the generic APB check.
+    """
+    result = env.results[-1]
+    observed = status_reads(env)
+    problems = []
+    for cycle in cycles:
+        if cycle not in observed:
+            problems.append(f"no STATUS read at cycle {cycle}")
+            continue
+        for name, bit, timeline in (("COMMIT_BUSY", STATUS_COMMIT_BUSY, result.commit_busy),
+                                    ("COMMIT_PENDING", STATUS_COMMIT_PENDING, result.commit_pending)):
+            want = timeline.at(cycle)
+            if want is None:
+                if name == "COMMIT_BUSY" or cycle not in pending_open:
+                    problems.append(f"model gives no {name} at cycle {cycle}")
+                continue
+            seen = int(bool(observed[cycle] & bit))
+            if seen != want:
+                problems.append(f"{name} reads {seen} at cycle {cycle}, model {want}")
+    return problems
+
+
+def frame_of(result, phase0):
+    return next((event.words for event in result.events if event.phase0 == phase0), None)
+
+
+def frame_with(env, writes):
+    """Model run of the same traffic with every APB write replaced by writes."""
+    trace = env.trace(env.segment, env.segment.end_cycle)
+    trace.apb = sorted([access for access in trace.apb if not access[1]] + writes)
+    return Model().run(trace)
+
+
+async def commit_next_to_lock(dut, name, offset):
+    """The timer relocks after a gap, and COMMIT lands offset cycles from the phase 0 of the lock."""
+    env = await start(dut, name, CANDIDATE + AFTER_LOCK)
+    rng = rng_for(name)
+    phase0 = first_phase0(env)
+    events = random_events(rng, CANDIDATE + AFTER_LOCK)
+    for slot in range(BEFORE_GAP, CANDIDATE):
+        events[slot] = None
+    env.plan(st.schedule(events, phase0), exact=True)
+
+    # Four misses drop the lock, and the last miss event leaves the pipeline before the relock
+    lock = phase0 + (CANDIDATE + 1) * st.PERIOD
+    last_in_flight = phase0 + (BEFORE_GAP + 2) * st.PERIOD + 254
+    moment = lock + offset
+    assert last_in_flight < lock - 2
+
+    await env.wait_cycle(last_in_flight - 100)
+    for register, value in NEW_SETTINGS.items():
+        await env.write(REG[register], value)
+    await env.access_at(moment, True, REG["COMMIT"], 1)
+    for step in STATUS_STEPS:
+        await env.access_at(moment + step, False, REG["STATUS"])
+
+    # Shadow writes while the event at the lock is in flight
+    late = moment + STATUS_STEPS[-1] + 2
+    for index, (register, value) in enumerate(LATE_SETTINGS.items()):
+        await env.access_at(late + 2 * index, True, REG[register], value)
+    await env.access_at(late + 4, False, REG["REGION_CENTER"])
+
+    # End of COMMIT_BUSY on the token path, then the late settings by a token
+    await env.access_at(lock + 253, False, REG["STATUS"])
+    await env.access_at(lock + 255, False, REG["STATUS"])
+    await env.wait_cycle(lock + 260)
+    for register, value in LATE_SETTINGS.items():
+        await env.write(REG[register], value)
+    await env.access_at(lock + LATE_COMMIT_SLOT * st.PERIOD + 19, True, REG["COMMIT"], 1)
+    await env.finish(min_frames=AFTER_LOCK)
+
+    result = env.results[-1]
+    at_once = offset < 0
+    problems = []
+    if (result.commit_busy.at(moment + 2) == 0) != at_once:
+        problems.append(f"the model does not apply the commit {'at once' if at_once else 'by token'}")
+    event = next((item for item in result.events if item.phase0 == lock), None)
+    if event is None or (event.config["thr_hadron"], event.config["center_eta"]) != (30, 40):
+        problems.append("the model does not run the event at the lock with the new settings")
+
+    pending_open = set() if at_once else set(range(lock, lock + 9))
+    cycles = [moment + step for step in STATUS_STEPS] + [lock + 253, lock + 255]
+    problems += commit_bit_problems(env, cycles, pending_open)
+    reads = status_reads(env)
+    env.log.info("COMMIT at lock %+d, STATUS %s", offset,
+                 " ".join(f"{cycle - lock:+d}:{reads.get(cycle, -1):x}" for cycle in cycles))
+
+    # The event at the lock must tell the new settings from the old and from the late ones
+    frame = frame_of(result, lock)
+    before = [(cycle, True, REG[register], value, 0xF) for cycle, (register, value)
+              in zip((moment - 6, moment - 4), LATE_SETTINGS.items())]
+    commit_write = [(moment, True, REG["COMMIT"], 1, 0xF)]
+    old = frame_of(frame_with(env, []), lock)
+    leaked = frame_of(frame_with(env, before + commit_write), lock)
+    if frame is None:
+        problems.append(f"no model frame for the event at {lock}")
+    elif frame == old:
+        problems.append("the frame at the lock is the same with the old settings")
+    elif frame == leaked:
+        problems.append("the frame at the lock is the same with the late settings")
+    else:
+        env.log.info("frame at the lock differs in %d words from the old settings and in %d from the late ones",
+                     sum(a != b for a, b in zip(frame, old)), sum(a != b for a, b in zip(frame, leaked)))
+    for problem in problems:
+        env.log.error(problem)
+    assert not problems, f"{len(problems)} check(s) failed, first: {problems[0]}"
+
+
+@cocotb.test()
+async def commit_one_before_phase0(dut):
+    """COMMIT one cycle before the phase 0 of a lock, with nothing in flight, applies at once."""
+    await commit_next_to_lock(dut, "commit_one_before_phase0", -1)
+
+
+@cocotb.test()
+async def commit_two_before_phase0(dut):
+    """COMMIT two cycles before the phase 0 of a lock applies at once."""
+    await commit_next_to_lock(dut, "commit_two_before_phase0", -2)
+
+
+@cocotb.test()
+async def commit_in_phase0_at_lock(dut):
+    """COMMIT in the phase-0 cycle of a lock is taken as that event's token."""
+    await commit_next_to_lock(dut, "commit_in_phase0_at_lock", 0)
+
+
 CASES = [
     "commit_mid_run",
     "shadow_write_refused_while_busy",
+    "commit_one_before_phase0",
+    "commit_two_before_phase0",
+    "commit_in_phase0_at_lock",
 ]
 
 
