@@ -712,8 +712,8 @@ cycle. An event is in flight from its phase 0 ``P`` up to cycle ``P + 254``.
 What follows depends on whether an event is in flight in the cycle ``C`` of
 the ``COMMIT`` access.
 
-When an event is in flight in cycle ``C``, an event whose phase 0 is ``C``
-included, the commit waits for a token:
+When an event is in flight in cycle ``C``, which includes an event whose phase
+0 is ``C``, the commit waits for a token:
 
 - The first event whose phase 0 is at or after ``C`` takes the token. That
   event and every later one run with the new values, end to end and on every
