@@ -116,6 +116,12 @@ Top-level test list
    * - ``commit_mid_run``
      - REGION_CENTER and THR_HADRON rewritten and committed on full traffic,
        bit-exact from the token's event on
+   * - ``commit_one_before_phase0``, ``commit_two_before_phase0``,
+       ``commit_in_phase0_at_lock``
+     - After a gap with nothing in flight, COMMIT one and two cycles before,
+       and in, the phase 0 of the confirming header, bit-exact with the
+       COMMIT_BUSY and COMMIT_PENDING reads around it, and shadow writes
+       while the event at that phase 0 is in flight
    * - ``shadow_write_refused_while_busy``
      - Shadow and COMMIT writes while COMMIT_BUSY, unmapped and read-only
        accesses
@@ -751,11 +757,14 @@ suite.
        register proof, and the header view and object data of the receiver
        proof, exist only in their harnesses and have no concurrent assertion
        in simulation.
-   * - COMMIT one cycle before phase 0
-     - A COMMIT written with nothing in flight, one cycle before an event's
-       phase 0, is applied at once rather than taken as that event's token.
-       The event still runs with the new values, but COMMIT_BUSY clears at
-       once. The specification does not say which of the two is meant.
+   * - COMMIT while the last events drain
+     - A COMMIT written while events are in flight, after a loss of lock,
+       waits for a token by the specification, and COMMIT_BUSY stays 1 until
+       the frame decision of the event that takes it. The microarchitecture
+       applies it at once when the last event in flight leaves. The frames
+       are the same either way, because the next event runs with the new
+       values in both. The model gives no STATUS value in that window, no
+       test reads it, and the specification does not say which is meant.
    * - Cover points weaker than their names
      - ``EpAtLimitInLinkRange`` marks a track and cluster pair inside the
        link limit, not the link the claim step keeps. ``QualityAtMinimum`` is
