@@ -46,6 +46,7 @@ module gpf_top_cover
   localparam int unsigned MedianStage = ConeStage + 7;
   localparam int unsigned RatioStage = PuppiOutCycle - ArbiterOutCycle - 7;
   localparam logic [OutPtW-1:0] OutPtMax = '1;
+  localparam logic [PtW-1:0] PtMax = '1;
   localparam int unsigned LinkCounters = 9;  // per link in gpf_regs
   localparam int unsigned EventCounters = 10;
 
@@ -231,63 +232,98 @@ module gpf_top_cover
   `GPF_COVER(TrackClaimedByMuonAndElectron, em_done && muon_electron_shared)
 
   // ELECTRON TAG LIMITS
-  // A cluster pt on the window edge is exactly at the E/p limit only when
-  // pt_track * tolerance is a multiple of 16, so that bit follows the track.
-  logic ep_exact;
-  logic ep_exact_margin_q;
-  logic ep_exact_window_q;
-  logic ep_exact_broadcast_q;
-  logic [NumEm-1:0] ep_edge_diff_q;
-  logic [NumEm-1:0] ep_edge_square_q;
-  logic [NumEm-1:0] quality_at_minimum;
+  // The track pt and pt * tolerance reach the claim broadcast three cycles
+  // after the EM linker input. A pair is at the E/p limit when
+  // |pt_em - pt_track| * 16 equals pt_track * tolerance, which the window
+  // edges alone do not show once the margin is rounded down or an edge clips.
+  localparam int unsigned ProductW = PtW + $bits(cfg.ele_ep_tolerance);
+  localparam int unsigned BroadcastDelay = 3;
 
-  assign ep_exact = 4'(trk.pt * u_em_linker.tolerance) == 4'd0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ep_exact_margin_q    <= 1'b0;
-      ep_exact_window_q    <= 1'b0;
-      ep_exact_broadcast_q <= 1'b0;
-      ep_edge_diff_q       <= '0;
-      ep_edge_square_q     <= '0;
-    end else begin
-      ep_exact_margin_q    <= ep_exact;
-      ep_exact_window_q    <= ep_exact_margin_q;
-      ep_exact_broadcast_q <= ep_exact_window_q;
-      for (int i = 0; i < NumEm; i++) begin
-        ep_edge_diff_q[i] <= u_em_linker.u_claim.broadcast_valid_q
-            && u_em_linker.u_claim.obj_valid_q[i] && ep_exact_broadcast_q
-            && (u_em_linker.u_claim.obj_value_q[i] == u_em_linker.u_claim.broadcast_low_q
-                || u_em_linker.u_claim.obj_value_q[i] == u_em_linker.u_claim.broadcast_high_q);
-      end
-      ep_edge_square_q <= ep_edge_diff_q;
-    end
-  end
+  logic [BroadcastDelay-1:0][PtW-1:0]      ep_pt_q;
+  logic [BroadcastDelay-1:0][ProductW-1:0] ep_product_q;
+  logic [NumEm-1:0]                        ep_limit;
+  logic [NumEm-1:0]                        ep_limit_diff_q;
+  logic [NumEm-1:0]                        ep_limit_square_q;
+  logic [NumEm-1:0][NumTracks-1:0]         ep_limit_slot_q;  // per cluster and track slot
+  logic [NumEm-1:0]                        quality_minimum_q;
 
   always_comb begin
     for (int i = 0; i < NumEm; i++) begin
-      quality_at_minimum[i] = u_em_linker.em_valid_i[i] && u_em_linker.em_i[i].core
-          && u_em_linker.em_i[i].quality == u_em_linker.quality_min_q;
+      logic [PtW-1:0] distance;
+
+      distance = u_em_linker.u_claim.obj_value_q[i] >= ep_pt_q[BroadcastDelay-1]
+          ? u_em_linker.u_claim.obj_value_q[i] - ep_pt_q[BroadcastDelay-1]
+          : ep_pt_q[BroadcastDelay-1] - u_em_linker.u_claim.obj_value_q[i];
+      ep_limit[i] = (ProductW'(distance) << 4) == ep_product_q[BroadcastDelay-1];
     end
   end
 
-  logic ep_at_limit;
-  logic quality_load;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ep_pt_q           <= '0;
+      ep_product_q      <= '0;
+      ep_limit_diff_q   <= '0;
+      ep_limit_square_q <= '0;
+      ep_limit_slot_q   <= '0;
+      quality_minimum_q <= '0;
+    end else begin
+      ep_pt_q <= {ep_pt_q[BroadcastDelay-2:0], u_em_linker.trk_i.pt};
+      ep_product_q <= {
+        ep_product_q[BroadcastDelay-2:0],
+        ProductW'(u_em_linker.trk_i.pt) * ProductW'(u_em_linker.tolerance)
+      };
+      ep_limit_diff_q <= ep_limit;
+      ep_limit_square_q <= ep_limit_diff_q;
+      if (u_em_linker.u_claim.square_step_q.active) begin
+        for (int i = 0; i < NumEm; i++) begin
+          ep_limit_slot_q[i][u_em_linker.u_claim.square_step_q.slot] <= ep_limit_square_q[i];
+        end
+      end
+      if (u_em_linker.u_claim.trk_first) begin
+        for (int i = 0; i < NumEm; i++) begin
+          quality_minimum_q[i] <= u_em_linker.em_valid_i[i] && u_em_linker.em_i[i].core
+              && u_em_linker.em_i[i].quality == u_em_linker.quality_min_q;
+        end
+      end
+    end
+  end
 
-  assign ep_at_limit = u_em_linker.u_claim.square_step_q.active
-      && (ep_edge_square_q & u_em_linker.u_claim.meet) != '0;
-  assign quality_load = u_em_linker.window_slot_q.active && u_em_linker.window_slot_q.first;
-
-  `GPF_COVER(EpAtLimitInLinkRange, ep_at_limit)
-  `GPF_COVER(QualityAtMinimum, quality_load && quality_at_minimum != '0)
-
-  // TRACK SUMS AND NEUTRALS
-  logic track_sum_full;
+  // Links the claim step keeps, in the cycle their electron tags load
+  logic ep_kept_at_limit;
+  logic quality_kept_at_minimum;
 
   always_comb begin
-    track_sum_full = 1'b0;
+    ep_kept_at_limit = 1'b0;
+    quality_kept_at_minimum = 1'b0;
+    for (int i = 0; i < NumEm; i++) begin
+      if (u_em_linker.u_claim.keep[i]
+          && ep_limit_slot_q[i][u_em_linker.u_claim.best_slot_q[i]]) begin
+        ep_kept_at_limit = 1'b1;
+      end
+      if (u_em_linker.u_claim.keep[i] && quality_minimum_q[i]) quality_kept_at_minimum = 1'b1;
+    end
+  end
+
+  `GPF_COVER(EpAtLimitInLinkRange, u_em_linker.u_claim.result_load_q && ep_kept_at_limit)
+  `GPF_COVER(QualityAtMinimum, u_em_linker.u_claim.result_load_q && quality_kept_at_minimum)
+
+  // TRACK SUMS AND NEUTRALS
+  // A sum is clipped when the sum before the pair plus the pair's additions
+  // passes PtMax, which a sum of exactly PtMax does not.
+  logic track_sum_clipped;
+
+  always_comb begin
+    track_sum_clipped = 1'b0;
     for (int h = 0; h < NumHad; h++) begin
-      if (u_pf_arbiter.u_sums.sum_d[h] == '1) track_sum_full = 1'b1;
+      logic [PtW+1:0] unclipped;
+
+      unclipped = u_pf_arbiter.u_sums.sum_first_q ? '0 : (PtW + 2)'(u_pf_arbiter.u_sums.sum_q[h]);
+      for (int k = 0; k < 2; k++) begin
+        if (u_pf_arbiter.u_sums.sum_had_hit_q[k][h]) begin
+          unclipped += (PtW + 2)'(u_pf_arbiter.u_sums.sum_contribution_q[k]);
+        end
+      end
+      if (unclipped > (PtW + 2)'(PtMax)) track_sum_clipped = 1'b1;
     end
   end
 
@@ -299,7 +335,7 @@ module gpf_top_cover
       && int'({u_pf_arbiter.u_neutral.remainder, 4'b0000})
       == int'(u_pf_arbiter.u_neutral.cut_threshold_q);
 
-  `GPF_COVER(TrackSumSaturated, u_pf_arbiter.u_sums.sum_active_q && track_sum_full)
+  `GPF_COVER(TrackSumSaturated, u_pf_arbiter.u_sums.sum_active_q && track_sum_clipped)
   `GPF_COVER(RemainderAtResolutionCut, remainder_at_cut)
 
   // PUPPI CONES
