@@ -374,13 +374,15 @@ except ``puppi_accuracy``. The tests ``puppi_edges``,
      - A track kept by a muon and by an EM cluster that meets the electron tag
      - ``muon_and_electron``
    * - ``EpAtLimitInLinkRange``
-     - Track and EM cluster within em_dr2_max with the cluster pt exactly at the E/p limit
+     - Link kept by the EM claim step whose cluster pt is exactly at the E/p
+       limit (``|pt_em - pt_track| * 16 == pt_track * ele_ep_tolerance``)
      - ``electron_limits``
    * - ``QualityAtMinimum``
-     - Core EM cluster with quality exactly ele_quality_min
+     - Electron tag loaded for a kept link whose core EM cluster has quality
+       exactly ele_quality_min
      - ``electron_limits``
    * - ``TrackSumSaturated``
-     - Hadronic track sum reaching 65535
+     - Hadronic track sum clipped, its unclipped value above 65535
      - ``neutral_pt_range``
    * - ``RemainderAtResolutionCut``
      - Remainder r with r * 16 exactly at the resolution cut
