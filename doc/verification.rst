@@ -486,12 +486,9 @@ We know of these limits of the points:
 
 - Most points read internal registers of a unit by hierarchical name. Renaming
   one of them breaks every top-level build until the cover module follows.
-- ``EpAtLimitInLinkRange`` marks a track and cluster pair inside the link
-  limit, not the link that the claim step keeps. ``electron_limits`` checks
-  the kept link and its tag against the model.
-- ``QualityAtMinimum`` is taken as the clusters load into the EM linker, before
-  the cluster is known to link.
-- ``TrackSumSaturated`` also counts a sum that reaches 65535 exactly.
+- ``QualityAtMinimum`` does not require the E/p condition and
+  ``EpAtLimitInLinkRange`` does not require the quality condition, so either
+  can be reached on a kept link that is not tagged.
 - ``LockAcquired`` and the ``Missing`` points are reached in nearly every test,
   because every test locks and ends its traffic with missing headers.
 
@@ -767,12 +764,16 @@ suite.
        are the same either way, because the next event runs with the new
        values in both. The model gives no STATUS value in that window, no
        test reads it, and the specification does not say which is meant.
-   * - Cover points weaker than their names
-     - ``EpAtLimitInLinkRange`` marks a track and cluster pair inside the
-       link limit, not the link the claim step keeps. ``QualityAtMinimum`` is
-       taken when the clusters load into the EM linker. ``TrackSumSaturated``
-       also counts a sum of exactly 65535. Verilator counts a cover point in
-       a generate loop once for all its iterations.
+   * - Cover points on unit internals
+     - ``EpAtLimitInLinkRange`` and ``QualityAtMinimum`` are taken on the
+       links that the EM claim step keeps, in the cycle the electron tags
+       load. Neither requires the other tag condition, so
+       ``QualityAtMinimum`` also counts a kept link whose E/p lies outside
+       the tolerance. ``TrackSumSaturated`` counts a clip worked out in the
+       cover module from the arbiter's sum before a pair and that pair's
+       contributions, because the unclipped total is a local variable of the
+       arbiter. Verilator merges the iterations of a generate loop into one
+       count, and no cover point sits in a loop.
    * - Counter saturation by preload
      - ``counters_saturate`` deposits values near the 32-bit limit into three
        counter flops through cocotb, because traffic cannot reach the limit.
