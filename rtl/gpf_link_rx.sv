@@ -256,8 +256,7 @@ module gpf_link_rx
                          (AnnounceW'(beat_q) < AnnounceW'(Capacity + HasVertex));
   assign beat_classes = 3'(accept) + 3'(refuse) + 3'(kept) + 3'(extra) + 3'(object && !open_live);
 
-  // Rules of the previous cycle. They are registered here rather than taken with $past,
-  // because in simulation $past of these expressions saw the cadence strobes after the edge.
+  // Rules of the previous cycle, registered in the same way as the flag rules below
   logic       kept_rule_q;
   logic       header_rule_q;
   logic       discard_rule_q;
@@ -295,7 +294,9 @@ module gpf_link_rx
     end
   end
 
-  // Each flag holds until its parity restarts and is set exactly by its rule.
+  // Each flag holds until its parity restarts and is set exactly by its rule. The expected
+  // flags are registered, because Verilator takes $past inside a generate loop from the
+  // first iteration, so parity 1 would be checked against the rule of parity 0.
   link_flags_t [1:0] rule_rise;
 
   for (genvar parity = 0; parity < 2; parity++) begin : g_flag_rules
