@@ -47,7 +47,10 @@ Test levels
        and the weight unit against the model, every edge of the PUPPI
        arithmetic),
        ``test_sorter``, ``test_framer`` (behavioural and macro-model RAM
-       builds), ``test_smoke_pkg``.
+       builds), ``test_smoke_pkg``. ``test_assertion_faults`` gives parity 1
+       of a receiver copy the missing flag of parity 0 and expects the run to
+       stop first in that parity's ``FlagRule``, with the unmodified front
+       passing the same stimulus. It takes about 25 s with one worker.
    * - Top level
      - ``dv/tests/top``: cocotbext-axi sources on the four links with cycle
        control, a cocotbext-axi sink as the serializer model with pause
@@ -64,7 +67,10 @@ Test levels
        well. A small module with known outputs checks the trace itself. The
        test also writes the deepest chain of word-level cells from each input
        port to its first flop to ``build/flop_outputs``. It takes about 20 s
-       with two workers.
+       with two workers. ``test_sampled_in_loops`` fails when ``$past``,
+       ``$stable``, ``$rose``, ``$fell``, ``$changed``, ``|=>``, ``##`` or
+       ``GPF_ASSERT_STREAM`` is written inside a generate loop of ``rtl/`` or
+       ``dv/``, and checks its own scan on a small module first.
    * - Faults
      - ``make mutants``: deliberate one-line test bugs from
        ``dv/mutants/mutants.tsv``, each applied to a copy of the RTL and never
