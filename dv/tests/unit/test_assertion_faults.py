@@ -5,6 +5,7 @@ from pathlib import Path
 import cocotb
 import pytest
 
+from common import runner
 from common.runner import REPO, run_cocotb
 from test_cadence import CADENCE, NUM_LINKS, Stimulus, build_front, grid_events, run_front
 
@@ -50,7 +51,9 @@ def test_flag_rule_passes_unmodified():
     build_front("test_assertion_faults")
 
 
-def test_flag_rule_fires_on_wrong_parity(tmp_path, capfd):
+def test_flag_rule_fires_on_wrong_parity(tmp_path, capfd, monkeypatch):
+    # A faulted copy never adds to the coverage of the product
+    monkeypatch.setattr(runner, "COVERAGE", False)
     rtl = faulted_copy(tmp_path, FLAG_FAULT)
     with pytest.raises(AssertionError, match="stopped"):
         run_cocotb(
