@@ -745,13 +745,22 @@ suite.
        time 0 with ``rst_ni`` high. The linkers, the track claim and the link
        receiver guard their checks with ``GPF_CHECK_RESET``, and the other
        units rely on their testbenches holding reset first.
-   * - ``$past`` in Verilator
-     - In the front testbench, ``$past`` of a combinational expression of the
-       cadence strobes (the missing rule at event cycle 8) read 0 while a
-       register clocked by the same edge had taken 1. The receiver's rule
-       checks therefore compare against registered copies. The other units'
-       assertions that take ``$past`` of combinational expressions were not
-       reviewed for this.
+   * - Sampled values in generate loops
+     - Verilator 5.052 keeps one past register for all iterations of a
+       generate loop and feeds it from the first iteration. Inside a loop,
+       ``$past``, ``$stable``, ``$rose`` and the left side of ``|=>``
+       therefore read iteration 0 when their argument is declared in the
+       loop, and the receiver's flag rule of parity 1 was checked against the
+       rule of parity 0. The flag rules compare against registered copies
+       for this reason (``test_assertion_faults``). Outside a loop, ``$past``
+       of a combinational expression reads the value before the edge, as a
+       registered copy does: every sampled-value function in ``rtl/`` was
+       compared with a registered copy in the unit tests of its unit and in
+       ``test_top_backpressure``, none sits in a loop, and
+       ``test_sampled_in_loops`` fails when one is added. When a testbench
+       writes an input in the same time step as a rising edge, as when a new
+       cocotb test starts the clock, ``$past`` gives the value before the
+       write while the flops take the new one.
    * - Proofs at reduced sizes and assumed contracts
      - The track claim is proved at 4 objects, 8 track slots, 4-bit
        positions and events 12 cycles apart, with the dR limit held over an
