@@ -2,6 +2,7 @@ import logging
 import os
 import zlib
 from collections import Counter
+from dataclasses import dataclass
 
 import cocotb
 import numpy as np
@@ -22,6 +23,8 @@ RANGE_EVENTS = 2_300
 TOLERANCE = 2  # 1/256 units
 SURVIVOR_LIMIT = 46
 WEIGHT_ONE = 256
+WEIGHT_LOG_PLUSARG = "gpf_weight_log"
+WEIGHT_LOG = "puppi_weights.log"  # in the run folder of the simulation
 
 ADDRESS = REG
 
@@ -60,6 +63,15 @@ RANGE_SETTINGS = {
 # Core from global eta 278 to 622, so the neutrals fall in bands 0, 1 and 2
 RANGE_CENTER_ETA = 450
 
+# (median, rms) of bands 0 to 3, each pair inside the range and unlike the others in both values
+BAND_SETTINGS = ((640, 768), (1024, 256), (1408, 1024), (1792, 512))
+BANDS_EVENTS = 1_200
+BANDS_PARTIAL_NEEDED = 100  # partially weighted neutrals per band
+
+# Core from global eta 260 to 780 across every band edge, the halo out to 188 and 852
+BANDS_CENTER_ETA = 520
+BANDS_CORE_ETA_HALF = 260
+
 PROFILE_CENTERS = (0, 460, 630, 900)
 PROFILE_EVENTS = 1_500
 
@@ -74,6 +86,10 @@ def puppi_r2(rmin_sq, r0_sq):
 
 def region_center(center_eta, center_phi=0):
     return (center_eta & 0xFFF) | (center_phi & 0x7FF) << 16
+
+
+def region_core(core_eta_half, core_phi_half):
+    return (core_eta_half & 0x1FF) | (core_phi_half & 0x1FF) << 16
 
 
 def band_settings(median, rms):
@@ -165,47 +181,141 @@ def emitted_neutral_weights(words, event):
     return weights, unmatched
 
 
+# DESIGN WEIGHTS
+
+def monitored_weights(events):
+    """Design weight per (event number, input index), read from the log of the weight unit's monitor."""
+    path = cocotb.plusargs.get(WEIGHT_LOG_PLUSARG)
+    assert path, f"no +{WEIGHT_LOG_PLUSARG} plusarg, so the weight monitor wrote nothing"
+    crossings, weights, duplicates = [], {}, []
+    with open(path) as log:
+        for line in log:
+            kind, *fields = line.split()
+            if kind == "event" and len(fields) == 2:
+                number, bx = map(int, fields)
+                assert number == len(crossings), f"weight log: event {number} follows event {len(crossings) - 1}"
+                crossings.append(bx)
+            elif kind == "neutral" and len(fields) == 7:
+                number, _, _, index, _, weight, _ = map(int, fields)
+                if (number, index) in weights:
+                    duplicates.append((number, index))
+                weights[(number, index)] = weight
+            else:
+                raise AssertionError(f"weight log: unparsed line {line!r}")
+
+    # The monitor must have seen exactly the model's events and neutrals
+    assert not duplicates, f"weight log: input index {duplicates[0][1]} twice in event {duplicates[0][0]}"
+    assert len(crossings) == len(events), f"the weight monitor saw {len(crossings)} events, the model built {len(events)}"
+    wrong_bx = [number for number, event in enumerate(events) if crossings[number] != event.bx]
+    assert not wrong_bx, (f"weight log: event {wrong_bx[0]} has crossing {crossings[wrong_bx[0]]}, "
+                          f"the model's event {events[wrong_bx[0]].bx}")
+    built = {(number, neutral["index"]) for number, event in enumerate(events) for neutral in event.neutrals}
+    assert len(weights) == len(built), f"the weight monitor saw {len(weights)} neutrals, the model built {len(built)}"
+    assert set(weights) == built, f"monitored neutrals differ from the model's: {sorted(set(weights) ^ built)[:5]}"
+    return weights
+
+
+def model_weights(events):
+    return {(number, neutral["index"]): neutral["weight"] for number, event in enumerate(events)
+            for neutral in event.neutrals}
+
+
+def check_frame_weights(pairs, events, weights, log):
+    """Every neutral word of a written frame carries the monitored weight, so the monitor watches the real stream."""
+    numbers = {id(event): number for number, event in enumerate(events)}
+    checked, wrong, unmatched = 0, [], []
+    for words, event in pairs:
+        number = numbers[id(event)]
+        emitted, stray = emitted_neutral_weights(words, event)
+        unmatched += [(number, word) for word in stray]
+        for index, weight in emitted.items():
+            checked += 1
+            if min(255, weights[(number, index)]) != weight:
+                wrong.append((number, index, weights[(number, index)], weight))
+    for number, word in unmatched:
+        log.error("frame %d: neutral word 0x%016x matches no neutral of the model", number, word)
+    for number, index, monitored, framed in wrong[:20]:
+        log.error("event %d index %d: monitored weight %d, frame weight %d", number, index, monitored, framed)
+    assert not unmatched, f"{len(unmatched)} emitted neutral words match no neutral of the model"
+    assert not wrong, f"{len(wrong)} of {checked} emitted neutrals differ from the monitored weight"
+    return checked
+
+
 # ACCURACY
 
-def evaluate(pairs, log, label):
-    """Compare every neutral of the written frames with the float64 reference."""
-    compared, from_frame, from_model, partial, misses, unmatched = 0, 0, 0, 0, [], []
-    for number, (words, event) in enumerate(pairs):
-        hardware, stray = emitted_neutral_weights(words, event)
-        unmatched += [(number, word) for word in stray]
-        lanes = reference.event_lanes(event.objects["TRK"], event.vertex_z0, event.config)
+@dataclass
+class Neutral:
+    number: int
+    phase0: int
+    index: int
+    band: int
+    weight: int
+    expected: float      # float64 weight, 0 to 1
+    alpha: float | None
+
+    @property
+    def partial(self):
+        return 0.0 < self.expected < 1.0
+
+    @property
+    def miss(self):
+        return not reference.within(self.weight, self.expected, TOLERANCE)
+
+
+def compare(events, weights):
+    """Every neutral's weight against the float64 evaluation, with the band checked against the model."""
+    neutrals = []
+    for number, event in enumerate(events):
+        config = event.config
+        lanes = reference.event_lanes(event.objects["TRK"], event.vertex_z0, config)
         for neutral in event.neutrals:
             index = neutral["index"]
             stored, _ = neutral_cluster(event, index)
-            global_eta = stored.placement.local_eta + event.config["center_eta"]
+            global_eta = stored.placement.local_eta + config["center_eta"]
+            band = reference.band_of(global_eta, config["band_edge"])
+            assert band == neutral["band"], f"event {number} index {index}: band {band}, the model's {neutral['band']}"
             expected = reference.neutral_reference(stored.placement.local_eta, stored.placement.local_phi,
-                                                   global_eta, lanes, event.config)
-            if index in hardware:
-                weight, source = hardware[index], "frame"
-                from_frame += 1
-            else:
-                weight, source = neutral["weight"], "model"
-                from_model += 1
-            compared += 1
-            partial += 0.0 < expected.weight < 1.0
-            if not reference.within(weight, expected.weight, TOLERANCE):
-                misses.append((number, event.phase0, index, source, weight, expected.weight * 256, expected.alpha,
-                               neutral["band"]))
+                                                   global_eta, lanes, config)
+            neutrals.append(Neutral(number, event.phase0, index, band, weights[(number, index)], expected.weight,
+                                    expected.alpha))
+    return neutrals
 
-    registers = sorted({(event.config["puppi_median"], event.config["puppi_rms"]) for _, event in pairs})
-    bands = Counter(neutral["band"] for _, event in pairs for neutral in event.neutrals)
-    log.info("MEASURE %s median,rms=%s neutrals_per_band=%s", label, registers, dict(sorted(bands.items())))
-    frame_misses = sum(1 for miss in misses if miss[3] == "frame")
-    log.info("MEASURE %s neutrals=%d from_frame=%d from_model=%d partial=%d within=%d misses=%d frame_misses=%d "
-             "fraction=%.5f", label, compared, from_frame, from_model, partial, compared - len(misses), len(misses),
-             frame_misses, (compared - len(misses)) / compared if compared else 0.0)
-    for number, phase0, index, source, weight, expected, alpha, band in misses:
-        alpha_text = "none" if alpha is None else f"{alpha:.4f}"
-        log.info("MISS event=%d phase0=%d index=%d band=%d source=%s weight=%d float64=%.3f alpha=%s",
-                 number, phase0, index, band, source, weight, expected, alpha_text)
-    for number, word in unmatched:
-        log.error("frame %d: neutral word 0x%016x matches no neutral of the model", number, word)
-    return compared, misses, unmatched
+
+def fraction_within(neutrals):
+    return sum(1 for neutral in neutrals if not neutral.miss) / len(neutrals) if neutrals else 0.0
+
+
+def report(log, label, group, neutrals):
+    misses = sum(1 for neutral in neutrals if neutral.miss)
+    fraction = fraction_within(neutrals)
+    log.info("MEASURE %s %s neutrals=%d within=%d misses=%d fraction=%.5f", label, group, len(neutrals),
+             len(neutrals) - misses, misses, fraction)
+    return fraction
+
+
+def evaluate(events, weights, log, label, source="design"):
+    """Print the figures over all neutrals and over the partially weighted ones, and every miss."""
+    neutrals = compare(events, weights)
+    partial = [neutral for neutral in neutrals if neutral.partial]
+    registers = sorted({(tuple(event.config["puppi_median"]), tuple(event.config["puppi_rms"])) for event in events})
+    bands = Counter(neutral.band for neutral in neutrals)
+    log.info("MEASURE %s source=%s median,rms=%s neutrals_per_band=%s", label, source, registers,
+             dict(sorted(bands.items())))
+    report(log, label, "all", neutrals)
+    partial_fraction = report(log, label, "partial", partial)
+    for neutral in neutrals:
+        if neutral.miss:
+            alpha_text = "none" if neutral.alpha is None else f"{neutral.alpha:.4f}"
+            log.info("MISS event=%d phase0=%d index=%d band=%d partial=%d source=%s weight=%d float64=%.3f "
+                     "alpha=%s", neutral.number, neutral.phase0, neutral.index, neutral.band, neutral.partial,
+                     source, neutral.weight, neutral.expected * WEIGHT_ONE, alpha_text)
+
+    # The requirement bounds all neutrals, so a partial figure under the target alone is reported and passes
+    if partial_fraction < ACCURACY_TARGET and fraction_within(neutrals) >= ACCURACY_TARGET:
+        log.warning("MEASURE %s partial_shortfall fraction=%.5f target=%.2f EXPECTED SHORTFALL on partially "
+                    "weighted neutrals only. The target is over all neutrals and is met, so the run passes.",
+                    label, partial_fraction, ACCURACY_TARGET)
+    return neutrals
 
 
 def check_latency(summary):
@@ -222,15 +332,30 @@ async def finish_collecting(env, min_frames):
         return None, error
 
 
-def check_accuracy(pairs, log, label="puppi_accuracy", needed=ACCURACY_NEUTRALS):
-    truncated = [event.phase0 for _, event in pairs if event.truncated]
-    compared, misses, unmatched = evaluate(pairs, log, label)
+def check_accuracy(events, weights, log, label="puppi_accuracy", needed=ACCURACY_NEUTRALS, source="design"):
+    truncated = [event.phase0 for event in events if event.truncated]
+    neutrals = evaluate(events, weights, log, label, source)
     assert not truncated, f"{len(truncated)} events truncated, first at phase 0 {truncated[0]}"
-    assert not unmatched, f"{len(unmatched)} emitted neutral words match no neutral of the model"
-    assert compared >= needed, f"only {compared} neutrals in the run, {needed} needed"
-    fraction = (compared - len(misses)) / compared
-    assert fraction >= ACCURACY_TARGET, (f"{len(misses)} of {compared} neutrals beyond {TOLERANCE}/256 "
+    assert len(neutrals) >= needed, f"only {len(neutrals)} neutrals in the run, {needed} needed"
+    fraction = fraction_within(neutrals)
+    misses = sum(1 for neutral in neutrals if neutral.miss)
+    assert fraction >= ACCURACY_TARGET, (f"{misses} of {len(neutrals)} neutrals beyond {TOLERANCE}/256 "
                                          f"({fraction:.4%} within)")
+    return neutrals
+
+
+def design_weights(env, log):
+    """Monitored weights of the final segment, checked against the frames."""
+    events = env.results[-1].events
+    pairs, problems = written_pairs(env)
+    assert not problems, f"frame split: {problems[0]}"
+    weights = monitored_weights(events)
+    emitted = check_frame_weights(pairs, events, weights, log)
+    model = model_weights(events)
+    differ = [key for key, weight in weights.items() if weight != model[key]]
+    log.info("MEASURE %s monitored_neutrals=%d in_frames=%d differ_from_model=%d", env.name, len(weights), emitted,
+             len(differ))
+    return events, weights
 
 
 async def accuracy_run(dut, name, rng, events, settings, geometry=None, needed=ACCURACY_NEUTRALS):
@@ -241,9 +366,8 @@ async def accuracy_run(dut, name, rng, events, settings, geometry=None, needed=A
     env.plan(generator.stream(stimulus, phase0, generator.random_lags(source.rng, len(stimulus))), exact=True)
     summary, bit_exact_error = await finish_collecting(env, events)
 
-    pairs, problems = written_pairs(env)
-    assert not problems, f"frame split: {problems[0]}"
-    check_accuracy(pairs, env.log, name, needed)
+    built, weights = design_weights(env, env.log)
+    check_accuracy(built, weights, env.log, name, needed)
     if bit_exact_error is not None:
         raise bit_exact_error
     check_latency(summary)
@@ -271,6 +395,42 @@ def range_test(setting):
 
     run.__doc__ = f"Accuracy with median {median} and RMS {rms} in every band."
     return cocotb.test(name=name)(run)
+
+
+@cocotb.test()
+async def puppi_four_bands(dut):
+    """A different median and RMS in each band, with neutrals in all four bands."""
+    name = "puppi_four_bands"
+    geometry = dict(generator.DEFAULT_GEOMETRY, center_eta=BANDS_CENTER_ETA, core_eta_half=BANDS_CORE_ETA_HALF)
+    settings = dict(LOWEST_THRESHOLDS, REGION_CENTER=region_center(BANDS_CENTER_ETA),
+                    REGION_CORE=region_core(BANDS_CORE_ETA_HALF, geometry["core_phi_half"]))
+    for band, (median, rms) in enumerate(BAND_SETTINGS):
+        settings.update({f"PUPPI_MEDIAN{band}": median, f"PUPPI_RMS{band}": rms})
+
+    env, phase0 = await start_configured(dut, name, BANDS_EVENTS + 1, settings)
+    source = generator.Generator("mixed", geometry=geometry)
+    stimulus = physics_events(source, BANDS_EVENTS + 1, rng_for(name))
+    env.plan(generator.stream(stimulus, phase0, generator.random_lags(source.rng, len(stimulus))), exact=True)
+    summary, bit_exact_error = await finish_collecting(env, BANDS_EVENTS)
+
+    events, weights = design_weights(env, env.log)
+    neutrals = compare(events, weights)
+    for band in range(4):
+        inside = [neutral for neutral in neutrals if neutral.band == band]
+        median, rms = BAND_SETTINGS[band]
+        env.log.info("MEASURE %s band=%d median=%d rms=%d", name, band, median, rms)
+        report(env.log, name, f"band={band} all", inside)
+        report(env.log, name, f"band={band} partial", [neutral for neutral in inside if neutral.partial])
+    check_accuracy(events, weights, env.log, name, needed=1)
+    if bit_exact_error is not None:
+        raise bit_exact_error
+    check_latency(summary)
+
+    configured = {(tuple(event.config["puppi_median"]), tuple(event.config["puppi_rms"])) for event in events}
+    assert configured == {tuple(zip(*BAND_SETTINGS))}, f"the model's events ran with {configured}"
+    partial = Counter(neutral.band for neutral in neutrals if neutral.partial)
+    thin = {band: partial[band] for band in range(4) if partial[band] < BANDS_PARTIAL_NEEDED}
+    assert not thin, f"partially weighted neutrals under {BANDS_PARTIAL_NEEDED} in a band: {thin}"
 
 
 puppi_range_middle = range_test("middle")
@@ -353,13 +513,13 @@ async def puppi_commit_mid_run(dut):
     assert not thin, f"a configuration without partially weighted neutrals in band 0 or 1: {thin}"
 
 
-CASES = ["puppi_accuracy", "puppi_full_occupancy", "puppi_commit_mid_run"]
+CASES = ["puppi_accuracy", "puppi_full_occupancy", "puppi_commit_mid_run", "puppi_four_bands"]
 CASES += [f"puppi_range_{setting}" for setting in RANGE_SETTINGS]
 
 
 @pytest.mark.parametrize("case", CASES)
 def test_top_puppi(case):
-    run_module(__name__, case)
+    run_module(__name__, case, plusargs=[f"+{WEIGHT_LOG_PLUSARG}={WEIGHT_LOG}"])
 
 
 def offline_trace(events, lags, phase0, settings):
@@ -380,9 +540,8 @@ def test_model_accuracy():
     events = physics_events(source, ACCURACY_EVENTS + 1, rng)
     lags = generator.random_lags(source.rng, len(events))
     result = Model().run(offline_trace(events, lags, COMMIT_LEAD, LOWEST_THRESHOLDS))
-    pairs = [(event.words, event) for event in result.events if event.words is not None]
     log = logging.getLogger("model_accuracy")
-    check_accuracy(pairs, log)
+    check_accuracy(result.events, model_weights(result.events), log, "model_accuracy", source="model")
 
 
 def pileup_alphas(center_eta):

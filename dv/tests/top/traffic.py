@@ -14,6 +14,7 @@ FIRST_BX = 3540  # wraps past the end of the orbit within the first events
 LEAD_IN = 16  # first header this many cycles after tready rises, clear of the quiet window
 COMMIT_SETTLE = 400
 COVER_POINTS = "dv/tests/top/gpf_top_cover.sv"
+WEIGHT_MONITOR = "dv/tests/top/gpf_weight_monitor.sv"
 
 def address(name):
     return REG[name]
@@ -110,10 +111,10 @@ async def physics_commits_mid_run(dut, name, first_cycle, first, second, count=3
     dut._log.info("%d frames differ from a run without the commits", changed)
 
 
-def run_module(module, testcase, build="sim", random_init=False):
+def run_module(module, testcase, build="sim", random_init=False, plusargs=()):
     # From random initial state the block sits behind a power-on hold
-    toplevel, sources = "gpf_top", [COVER_POINTS]
+    toplevel, sources = "gpf_top", [COVER_POINTS, WEIGHT_MONITOR]
     if random_init:
-        toplevel, sources = "tb_top_power_on", ["dv/tests/top/tb_top_power_on.sv", COVER_POINTS]
+        toplevel, sources = "tb_top_power_on", ["dv/tests/top/tb_top_power_on.sv", COVER_POINTS, WEIGHT_MONITOR]
     run_cocotb(name=f"top/{build}", toplevel=toplevel, test_module=module, testcase=testcase,
-               random_init=random_init, sources=sources)
+               random_init=random_init, sources=sources, plusargs=plusargs)
