@@ -237,7 +237,8 @@ def write_table(rows):
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     with TABLE.open("w", newline="") as handle:
         handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of\n")
-        handle.write("# the RTL, never to the product. Drawn by scripts/mutants.py draw.\n")
+        handle.write("# the RTL, never to the product. Drawn by scripts/mutants.py draw, except\n")
+        handle.write("# rows whose operator the script does not have, which are written by hand.\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         for row in rows:
