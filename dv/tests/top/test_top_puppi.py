@@ -205,7 +205,8 @@ def monitored_weights(events):
 
     # The monitor must have seen exactly the model's events and neutrals
     assert not duplicates, f"weight log: input index {duplicates[0][1]} twice in event {duplicates[0][0]}"
-    assert len(crossings) == len(events), f"the weight monitor saw {len(crossings)} events, the model built {len(events)}"
+    assert len(crossings) == len(events), (f"the weight monitor saw {len(crossings)} events, "
+                                           f"the model built {len(events)}")
     wrong_bx = [number for number, event in enumerate(events) if crossings[number] != event.bx]
     assert not wrong_bx, (f"weight log: event {wrong_bx[0]} has crossing {crossings[wrong_bx[0]]}, "
                           f"the model's event {events[wrong_bx[0]].bx}")
