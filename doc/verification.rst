@@ -183,6 +183,12 @@ Top-level test list
    * - ``puppi_accuracy``
      - The accuracy target over at least 10,000 neutrals, thresholds at their
        lowest, at most 46 survivors per event, every miss printed
+   * - ``puppi_four_bands``
+     - A different median and RMS in each band (640 and 768, 1024 and 256,
+       1408 and 1024, 1792 and 512), with the core from global eta 260 to
+       780 so that neutrals fall in all four bands. Bit-exact, with the
+       accuracy figures per band and at least 100 partially weighted
+       neutrals in every band
    * - ``puppi_range_middle``, ``puppi_range_low_median``,
        ``puppi_range_high_median``, ``puppi_range_small_rms``,
        ``puppi_range_large_rms``
@@ -214,6 +220,28 @@ Top-level test list
    * - ``counters_saturate``
      - Three counters preloaded near the 32-bit limit, then driven past it by
        traffic, every read against the model's saturation rule
+
+PUPPI accuracy
+--------------
+
+The accuracy runs (``puppi_accuracy``, ``puppi_range_*`` and
+``puppi_four_bands``) compare the weight of every neutral that the model
+builds with a float64 evaluation of the same formula. The design's weight is
+read inside the block by ``gpf_weight_monitor``, a module bound to
+``gpf_puppi_weight`` in every top-level build, because a neutral whose
+weighted pt rounds to 0 never reaches a frame. With ``+gpf_weight_log`` the
+monitor writes a line per event and a line per neutral, and the test reads the
+file after the last frame.
+
+- A run fails unless the monitor saw exactly the model's events, crossing
+  numbers and neutrals, and unless each neutral word of a frame carries the
+  monitored weight.
+- Each run prints the count, the share within 2/256 and every miss, over all
+  neutrals and over the neutrals whose float64 weight lies strictly between 0
+  and 1.
+- The target of 99% applies to all neutrals. A partial figure under 99% is
+  logged as an expected shortfall (``MEASURE ... partial_shortfall``), does
+  not fail the run and goes into the known issues.
 
 Cover points
 ------------
@@ -706,14 +734,6 @@ suite.
        test and elaboration. ``puppi_accuracy``
        and the five ``puppi_range_*`` runs take about 19 minutes of worker
        time.
-   * - Balance of the fault table
-     - 17 of the 50 rows sit in control logic. The first 30 rows held 17
-       control lines, and rows are only added. The 20 later rows were drawn
-       from the ``arith`` kind (an add, subtract, shift or compare on data,
-       outside reset branches, counters and lines that name control state),
-       so half and half would need 16 more control rows (66 in all). M35 left
-       the table when the cone's slice moved to a port and rewrote its line,
-       and M55 was drawn in its place.
    * - Accuracy at a small RMS
      - The accuracy target is claimed over the median and RMS ranges of the
        specification. It is met at the reset PUPPI registers
@@ -724,18 +744,20 @@ suite.
        random cones, 4 in 20,000 neutrals miss 2/256 at an RMS of 64 (0.25),
        21 at 32 and 26 at 16. At such an RMS few neutrals have a weight
        between 0 and 1, so the share over all neutrals says little there.
-   * - Accuracy of neutrals missing from frames
-     - A neutral whose weighted pt rounds to 0, which includes every neutral
-       of weight 0, never reaches a frame. The accuracy runs then compare the
-       model's weight with float64 instead of the design's. This applies to
-       24% to 36% of the neutrals in the range runs, the most at the highest
-       median.
+   * - Accuracy read inside the block
+     - A neutral whose weighted pt rounds to 0 never reaches a frame, so the
+       accuracy runs take every weight from ``gpf_weight_monitor``, bound to
+       the output of ``gpf_puppi_weight``. The figures rest on that internal
+       stream rather than on the ports. Each run fails unless the monitor saw
+       exactly the model's events and neutrals, and unless every neutral word
+       of a frame carries the monitored weight.
    * - Bands in the accuracy runs
      - The range runs write one median and one RMS to all four bands and
-       place the region so that neutrals fall in bands 0, 1 and 2, and every
-       neutral of ``puppi_accuracy`` falls in band 0. No accuracy run
-       exercises band 3, and a band that read another band's registers would
-       pass the range runs.
+       place neutrals in bands 0, 1 and 2, and every neutral of
+       ``puppi_accuracy`` falls in band 0. Four different settings are
+       exercised only by ``puppi_four_bands``, with one set of pairs and 201
+       to 607 neutrals per band (241 in band 3). A median of 1920 is not
+       tried in band 3, and each edge of the range appears in one band only.
    * - PUPPI cone slice above the cell budget
      - Each ``gpf_puppi_cone`` slice synthesizes to about 34,800 cells
        (``make synth``) against the plan's 30,000. The eight 512-entry
