@@ -719,9 +719,9 @@ the ``COMMIT`` access.
 When an event is in flight in cycle ``C``, which includes an event whose phase
 0 is ``C``, the commit waits for a token:
 
-- The first event whose phase 0 is at or after ``C`` takes the token. That
-  event and every later one run with the new values, end to end and on every
-  link.
+- The first event whose phase 0 is at or after ``C`` takes the token, unless
+  the events in flight leave first as described below. That event and every
+  later one run with the new values, end to end and on every link.
 - ``COMMIT_PENDING`` clears when the token is taken. ``COMMIT_BUSY`` clears
   after the frame decision of the token's event, written or dropped, and reads
   0 from cycle ``P + 255``, where ``P`` is that event's phase 0.
@@ -737,10 +737,24 @@ The latest such access for an event at phase 0 ``P`` is in cycle ``P - 1``.
 That event then runs with the new values, while both bits read 0 from cycle
 ``P + 1``. Shadow writes accepted while it is in flight do not reach it.
 
+A waiting commit can outlast every event in flight, which happens only after a
+loss of lock while the timer hunts. Let ``P`` be the phase 0 of
+the latest event in flight in cycle ``C``. When no phase 0 falls in cycles
+``C`` to ``P + 256``, the commit applies at once as that event leaves:
+
+- It applies in cycle ``P + 255``, the first cycle with no event in flight.
+  Every event whose phase 0 is after ``P + 256`` runs wholly with the new
+  values, and no event takes a token.
+- Both bits read 0 from cycle ``P + 256``, and a shadow write is accepted
+  again from that cycle.
+
+A phase 0 in cycle ``P + 255`` or ``P + 256`` takes the token as above.
+
 Note that while the timer is locked an event is always in flight, because one
 starts at every phase 0. A commit therefore applies at once only while the
-timer hunts and the events of an earlier lock have left the pipeline, and the
-next phase 0 is the cycle of the header that confirms the lock.
+timer hunts, when its access comes after the events of an earlier lock have
+left the pipeline or when they leave while it waits. The next phase 0 is then
+the cycle of the header that confirms the lock.
 
 Shadow writes are refused while ``COMMIT_BUSY`` is 1, so one commit never mixes
 two settings. The configuration of event *k* is therefore the shadow content at
@@ -985,6 +999,13 @@ Where requests meet
    * - ``COMMIT`` access in the cycle before a phase 0, with no event in flight
      - Applied at once. The event at that phase 0 runs with the new values
        without a token
+   * - The last event in flight leaves (phase 0 ``P``) while a commit waits,
+       and no phase 0 comes up to ``P + 256``
+     - Applied at once in cycle ``P + 255``. Both bits read 0 and shadow
+       writes are accepted from ``P + 256``
+   * - Phase 0 in cycle ``P + 255`` or ``P + 256`` after the last event in
+       flight, while a commit waits
+     - That event takes the token
    * - Shadow or ``COMMIT`` write while ``COMMIT_BUSY`` is 1
      - Refused with ``pslverr_o``, counted
    * - Two link errors in one event

@@ -71,7 +71,6 @@ class Result:
     apb_responses: list = field(default_factory=list)
     unsettled: set = field(default_factory=set)      # counters whose end value depends on internal timing
     started: int = 0
-    warnings: list = field(default_factory=list)
     commit_busy: Timeline | None = None              # STATUS bits on their own, for reads near a lock
     commit_pending: Timeline | None = None
 
@@ -149,7 +148,7 @@ class Model:
         settled = {name: counters.nominal(name, end + 1) for name in COUNTER_NAMES}
         unsettled = {name for name in COUNTER_NAMES if counters.read(name, end + 1) is None}
         return Result(events=events, frames=frames, counters=settled, apb_reads=reads, lock_log=cadence.lock_log,
-                      apb_responses=responses, unsettled=unsettled, started=len(starts), warnings=apb.warnings,
+                      apb_responses=responses, unsettled=unsettled, started=len(starts),
                       commit_busy=apb.tracker.busy, commit_pending=apb.tracker.pending)
 
     def build_event(self, start, config, link_events, counters):
@@ -210,8 +209,6 @@ class Model:
         for cycle, kind in cadence.lock_log:
             locked.set(cycle, cycle + STATE_SLACK, None)
             locked.set(cycle + STATE_SLACK + 1, None, 1 if kind == "lock" else 0)
-        unsure_writes = [(cycle, address) for (cycle, write, address, _data, _strobes), response
-                         in zip(trace.apb, apb.responses) if write and response is not None and response[1] is None]
 
         responses = []
         for (cycle, write, address, _data, _strobes), decided in zip(trace.apb, apb.responses):
@@ -222,16 +219,14 @@ class Model:
             if register is None:
                 responses.append((0, 1))
                 continue
-            value = self.read_value(register, cycle, apb, counters, locked, cadence, unsure_writes)
+            value = self.read_value(register, cycle, apb, counters, locked, cadence)
             responses.append(None if value is None else (value, 0))
         return responses
 
-    def read_value(self, register, cycle, apb, counters, locked, cadence, unsure_writes):
+    def read_value(self, register, cycle, apb, counters, locked, cadence):
         if register.access == "CNT":
             return counters.read(register.name, cycle)
         if register.access == "S":
-            if any(write_cycle < cycle and decode(address) is register for write_cycle, address in unsure_writes):
-                return None
             return shadow_at(apb.history, register.name, cycle)
         if register.name in ("CTRL", "COMMIT"):
             return 0

@@ -171,7 +171,7 @@ class Increment:
     nominal: int
     low: int
     high: int
-    amount: int | None    # None when the amount itself is not known
+    amount: int
 
 
 @dataclass
@@ -198,7 +198,7 @@ class CounterBank:
             never = (cleared is not None and item.high < cleared) or item.low > cycle - 1
             if never:
                 continue
-            if not (after_clear and before_read) or item.amount is None:
+            if not (after_clear and before_read):
                 return None
             total += item.amount
         return min(total, COUNTER_MAX)
@@ -208,7 +208,7 @@ class CounterBank:
         total = 0
         for item in self.increments[name]:
             if (cleared is None or item.nominal >= cleared) and item.nominal <= cycle - 1:
-                total += item.amount or 0
+                total += item.amount
         return min(total, COUNTER_MAX)
 
 
@@ -217,7 +217,6 @@ class CounterBank:
 class ApbOutcome:
     responses: list = field(default_factory=list)     # per access, (prdata or None, pslverr or None)
     commits: list = field(default_factory=list)       # (cycle, shadow snapshot)
-    warnings: list = field(default_factory=list)
 
 
 def decode(address):
@@ -235,6 +234,7 @@ def merge_strobes(old, data, strobes, mask):
 
 # COMMIT_BUSY reads 1 up to the cycle after the token event's frame decision
 BUSY_LAST = DECISION_PHASE + 1
+FLIGHT_LAST = 254         # an event is in flight from its phase 0 up to this offset
 
 
 class CommitTracker:
@@ -246,31 +246,29 @@ class CommitTracker:
         self.pending = Timeline()
 
     def in_flight(self, cycle):
-        return [phase0 for phase0 in self.phase0s if phase0 <= cycle <= phase0 + BUSY_LAST]
+        return [phase0 for phase0 in self.phase0s if phase0 <= cycle <= phase0 + FLIGHT_LAST]
 
     def commit(self, cycle):
         index = bisect.bisect_left(self.phase0s, cycle)
         token = self.phase0s[index] if index < len(self.phase0s) else None
         flying = self.in_flight(cycle)
-        if flying or token == cycle:
-            drained = max(flying) + BUSY_LAST if flying else cycle
-            if token is not None and (token == cycle or token <= drained + 1):
+
+        # Token, unless the events in flight leave before a phase 0 can take it
+        if flying:
+            empty = max(flying) + FLIGHT_LAST + 1
+            if token is not None and token <= empty + 1:
                 self.busy.set(cycle + 1, token + BUSY_LAST, 1)
                 self.busy.set(token + BUSY_LAST + 1, None, 0)
                 self.pending.set(cycle + 1, token - 1, 1)
                 self.pending.set(token, token + 8, None)
                 self.pending.set(token + 9, None, 0)
                 return
-            # Nothing in flight between the drain and the next event, the idle rule may apply there
-            self.busy.set(cycle + 1, drained, 1)
-            self.pending.set(cycle + 1, drained, 1)
-            last = token + BUSY_LAST if token is not None else None
-            self.busy.set(drained + 1, last, None)
-            self.pending.set(drained + 1, last, None)
-            if last is not None:
-                self.busy.set(last + 1, None, 0)
-                self.pending.set(last + 1, None, 0)
+            self.busy.set(cycle + 1, empty, 1)
+            self.pending.set(cycle + 1, empty, 1)
+            self.busy.set(empty + 1, None, 0)
+            self.pending.set(empty + 1, None, 0)
             return
+
         # Idle commit applies at once, also one cycle before a phase 0
         self.busy.set(cycle + 1, cycle + 1, 1)
         self.pending.set(cycle + 1, cycle + 1, 1)
@@ -283,7 +281,6 @@ def run_apb_writes(accesses, phase0s, counters):
     outcome = ApbOutcome()
     tracker = CommitTracker(phase0s)
     shadow = reset_shadow()
-    shadow_unsure = set()
     history = []                      # (cycle, register name, value) of accepted shadow writes
 
     for cycle, write, address, data, strobes in accesses:
@@ -299,21 +296,12 @@ def run_apb_writes(accesses, phase0s, counters):
             outcome.responses.append((0, 1))
             continue
 
-        busy = tracker.busy.at(cycle)
         guarded = register.access == "S" or register.name == "COMMIT"
-        if guarded and busy == 1:
+        if guarded and tracker.busy.at(cycle):
             counters.add("APB_ERRORS", cycle)
             outcome.responses.append((0, 1))
             continue
-        if guarded and busy is None:
-            counters.add("APB_ERRORS", cycle, amount=None)
-            outcome.responses.append((0, None))
-            outcome.warnings.append(f"cycle {cycle}: {register.name} written while COMMIT_BUSY is not "
-                                    "known, modelled as accepted")
-            if register.access == "S":
-                shadow_unsure.add(register.name)
-        else:
-            outcome.responses.append((0, 0))
+        outcome.responses.append((0, 0))
 
         if register.access == "S":
             shadow[register.name] = merge_strobes(shadow[register.name], data, strobes, register.mask)
@@ -326,7 +314,6 @@ def run_apb_writes(accesses, phase0s, counters):
 
     outcome.tracker = tracker
     outcome.history = history
-    outcome.shadow_unsure = shadow_unsure
     return outcome
 
 

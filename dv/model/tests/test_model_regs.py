@@ -3,12 +3,13 @@ import pytest
 
 from gpf_model import Model, Trace
 from gpf_model.generator import Generator, stream
-from gpf_model.regs import RESET_CONFIG, config_from_shadow, shadow_from_config
+from gpf_model.regs import (RESET_CONFIG, CommitTracker, CounterBank, config_for, config_from_shadow, run_apb_writes,
+                            shadow_from_config)
 from reference import SPEC_RESET
 
 FIRST = 30
 LOCK = FIRST + 48           # phase 0 of the first processed event
-STATUS, EXPECTED_BX, REGION_CORE = 0x010, 0x014, 0x044
+STATUS, EXPECTED_BX, REGION_CORE, THR_HADRON, COMMIT = 0x010, 0x014, 0x044, 0x050, 0x00C
 FRAMES, APB_ERRORS = 0x304, 0x314
 
 
@@ -107,6 +108,53 @@ def test_commit_next_to_first_phase0(offset):
         assert result.apb_responses[2] == (0, 1)
         assert result.apb_responses[3] == (3, 0)
         assert result.apb_responses[4] == (1, 0)
+
+
+def bits(tracker, cycle):
+    return tracker.busy.at(cycle), tracker.pending.at(cycle)
+
+
+def test_commit_applies_when_the_last_event_leaves():
+    # The event at 1000 is in flight up to 1254, and the relock puts the next phase 0 at 1400
+    tracker = CommitTracker([1000, 1400])
+    tracker.commit(1100)
+    for cycle in (1101, 1200, 1254, 1255):
+        assert bits(tracker, cycle) == (1, 1), cycle
+    for cycle in (1256, 1300, 1399, 1400, 1654, 1655):
+        assert bits(tracker, cycle) == (0, 0), cycle
+
+    accesses = [write(1090, THR_HADRON, 30), write(1100, COMMIT, 1), write(1255, THR_HADRON, 9),
+                write(1256, THR_HADRON, 9), write(1302, COMMIT, 1)]
+    counters = CounterBank()
+    outcome = run_apb_writes(accesses, [1000, 1400], counters)
+    assert outcome.responses == [(0, 0), (0, 0), (0, 1), (0, 0), (0, 0)]
+    assert counters.nominal("APB_ERRORS", 2000) == 1
+    assert [cycle for cycle, _ in outcome.commits] == [1100, 1302]
+    assert bits(outcome.tracker, 1303) == (1, 1) and bits(outcome.tracker, 1304) == (0, 0)
+    assert config_for(1000, outcome.commits)["thr_hadron"] == 4
+    assert config_for(1400, outcome.commits)["thr_hadron"] == 9
+
+
+@pytest.mark.parametrize("relock, token", [(1254, True), (1255, True), (1256, True), (1257, False), (1400, False)])
+def test_phase0_next_to_the_last_event_leaving(relock, token):
+    tracker = CommitTracker([1000, relock])
+    tracker.commit(1100)
+    assert tracker.busy.at(1255) == 1
+    if token:
+        assert tracker.busy.at(1256) == 1 and tracker.pending.at(relock - 1) == 1
+        assert tracker.busy.at(relock + 254) == 1 and bits(tracker, relock + 255) == (0, 0)
+    else:
+        assert bits(tracker, 1256) == (0, 0)
+
+
+@pytest.mark.parametrize("cycle", [1254, 1255])
+def test_commit_as_the_last_event_leaves(cycle):
+    # In 1254 the event is still in flight and the commit waits one cycle, from 1255 it is idle
+    tracker = CommitTracker([1000, 1400])
+    tracker.commit(cycle)
+    assert bits(tracker, cycle) == (0, 0)
+    assert bits(tracker, cycle + 1) == (1, 1)
+    assert bits(tracker, cycle + 2) == (0, 0)
 
 
 def test_counter_clear_keeps_same_cycle_increment():

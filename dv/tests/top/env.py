@@ -374,8 +374,6 @@ class TopEnv:
             checks.check_apb(segment, result, errors=self._error)
             self.log.info("model counters (segment %d): %s", index,
                           " ".join(f"{name}={value}" for name, value in result.counters.items() if value))
-            for warning in getattr(result, "warnings", []):
-                self.log.warning("model: %s", warning)
             if final:
                 checks.check_counters(readback, result, errors=self._error)
             self.results.append(result)
