@@ -738,17 +738,15 @@ That event then runs with the new values, while both bits read 0 from cycle
 ``P + 1``. Shadow writes accepted while it is in flight do not reach it.
 
 A waiting commit can outlast every event in flight, which happens only after a
-loss of lock while the timer hunts. Let ``P`` be the phase 0 of
-the latest event in flight in cycle ``C``. When no phase 0 falls in cycles
-``C`` to ``P + 256``, the commit applies at once as that event leaves:
+loss of lock while the timer hunts. Let ``P`` be the phase 0 of the latest
+event in flight in cycle ``C``. When no phase 0 falls in cycles ``C`` to
+``P + 254``, the commit applies at once as that event leaves:
 
 - It applies in cycle ``P + 255``, the first cycle with no event in flight.
-  Every event whose phase 0 is after ``P + 256`` runs wholly with the new
+  Every event whose phase 0 is after ``P + 254`` runs wholly with the new
   values, and no event takes a token.
 - Both bits read 0 from cycle ``P + 256``, and a shadow write is accepted
   again from that cycle.
-
-A phase 0 in cycle ``P + 255`` or ``P + 256`` takes the token as above.
 
 Note that while the timer is locked an event is always in flight, because one
 starts at every phase 0. A commit therefore applies at once only while the
@@ -999,13 +997,10 @@ Where requests meet
    * - ``COMMIT`` access in the cycle before a phase 0, with no event in flight
      - Applied at once. The event at that phase 0 runs with the new values
        without a token
-   * - The last event in flight leaves (phase 0 ``P``) while a commit waits,
-       and no phase 0 comes up to ``P + 256``
+   * - The last event in flight (phase 0 ``P``) leaves while a commit waits
      - Applied at once in cycle ``P + 255``. Both bits read 0 and shadow
-       writes are accepted from ``P + 256``
-   * - Phase 0 in cycle ``P + 255`` or ``P + 256`` after the last event in
-       flight, while a commit waits
-     - That event takes the token
+       writes are accepted from ``P + 256``. An event at phase 0 ``P + 255``
+       runs with the new values without a token
    * - Shadow or ``COMMIT`` write while ``COMMIT_BUSY`` is 1
      - Refused with ``pslverr_o``, counted
    * - Two link errors in one event

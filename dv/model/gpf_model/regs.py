@@ -253,10 +253,10 @@ class CommitTracker:
         token = self.phase0s[index] if index < len(self.phase0s) else None
         flying = self.in_flight(cycle)
 
-        # Token, unless the events in flight leave before a phase 0 can take it
+        # Token, unless the events in flight leave first and the commit applies then
         if flying:
             empty = max(flying) + FLIGHT_LAST + 1
-            if token is not None and token <= empty + 1:
+            if token is not None and token < empty:
                 self.busy.set(cycle + 1, token + BUSY_LAST, 1)
                 self.busy.set(token + BUSY_LAST + 1, None, 0)
                 self.pending.set(cycle + 1, token - 1, 1)

@@ -135,7 +135,7 @@ def test_commit_applies_when_the_last_event_leaves():
     assert config_for(1400, outcome.commits)["thr_hadron"] == 9
 
 
-@pytest.mark.parametrize("relock, token", [(1254, True), (1255, True), (1256, True), (1257, False), (1400, False)])
+@pytest.mark.parametrize("relock, token", [(1200, True), (1254, True), (1255, False), (1256, False), (1400, False)])
 def test_phase0_next_to_the_last_event_leaving(relock, token):
     tracker = CommitTracker([1000, relock])
     tracker.commit(1100)
@@ -144,7 +144,9 @@ def test_phase0_next_to_the_last_event_leaving(relock, token):
         assert tracker.busy.at(1256) == 1 and tracker.pending.at(relock - 1) == 1
         assert tracker.busy.at(relock + 254) == 1 and bits(tracker, relock + 255) == (0, 0)
     else:
-        assert bits(tracker, 1256) == (0, 0)
+        assert tracker.pending.at(1255) == 1 and bits(tracker, 1256) == (0, 0)
+    outcome = run_apb_writes([write(1090, THR_HADRON, 30), write(1100, COMMIT, 1)], [1000, relock], CounterBank())
+    assert config_for(relock, outcome.commits)["thr_hadron"] == 30
 
 
 @pytest.mark.parametrize("cycle", [1254, 1255])

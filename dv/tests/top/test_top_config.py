@@ -1,9 +1,12 @@
+import bisect
+import contextlib
+
 import cocotb
 import pytest
-from gpf_model import Model
+from gpf_model import Model, regs
 
 from . import stimulus as st
-from .registers import REG, STATUS_COMMIT_BUSY, STATUS_COMMIT_PENDING, region_center
+from .registers import COUNTERS, REG, STATUS_COMMIT_BUSY, STATUS_COMMIT_PENDING, region_center
 from .traffic import commit, first_phase0, random_events, rng_for, run_module, settle, start, wait_not_busy
 
 
@@ -219,12 +222,159 @@ async def commit_in_phase0_at_lock(dut):
     await commit_next_to_lock(dut, "commit_in_phase0_at_lock", 0)
 
 
+# COMMIT WHILE THE LAST EVENTS DRAIN
+
+DRAIN_BEFORE_GAP = 6      # grid slots with headers, then four misses drop the lock
+DRAIN_AFTER_LOCK = 10
+DRAIN_COMMIT = 40         # cycles after the phase 0 of the last event in flight
+DRAIN_SETTINGS = {"REGION_CENTER": region_center(40, -30), "THR_HADRON": 30}
+REFILL_SETTINGS = {"THR_HADRON": 9}
+DRAIN_READS = 7
+
+
+class TokenReading(regs.CommitTracker):
+    """A waiting commit goes only to the next phase 0 by token, however long the pipeline stands empty."""
+
+    def commit(self, cycle):
+        index = bisect.bisect_left(self.phase0s, cycle)
+        if not self.in_flight(cycle) or index == len(self.phase0s):
+            super().commit(cycle)
+            return
+        token = self.phase0s[index]
+        self.busy.set(cycle + 1, token + regs.BUSY_LAST, 1)
+        self.busy.set(token + regs.BUSY_LAST + 1, None, 0)
+        self.pending.set(cycle + 1, token - 1, 1)
+        self.pending.set(token, token + 8, None)
+        self.pending.set(token + 9, None, 0)
+
+
+@contextlib.contextmanager
+def token_reading():
+    original = regs.CommitTracker
+    regs.CommitTracker = TokenReading
+    try:
+        yield
+    finally:
+        regs.CommitTracker = original
+
+
+async def commit_while_drain(dut, name, relock, first_read, refill=None):
+    """COMMIT after the last event of a lock has started, then the lock drops and the pipeline drains.
+
+    relock is the phase 0 of the next lock, first_read the first STATUS read
+    across the drain and refill the write of a new setting, all counted from
+    the phase 0 of the last event in flight.
+    """
+    shift = relock % st.PERIOD
+    candidate = (relock - shift) // st.PERIOD + DRAIN_BEFORE_GAP + 1
+    env = await start(dut, name, candidate + 1 + DRAIN_AFTER_LOCK)
+    rng = rng_for(name)
+    phase0 = first_phase0(env)
+    events = random_events(rng, candidate + 1 + DRAIN_AFTER_LOCK)
+    for slot in range(DRAIN_BEFORE_GAP, candidate):
+        events[slot] = None
+    for event in events[candidate:]:
+        event.shift = shift
+    env.plan(st.schedule(events, phase0), exact=True)
+
+    # Events start on the first three misses, the fourth drops the lock
+    last = phase0 + (DRAIN_BEFORE_GAP + 2) * st.PERIOD
+    lock = last + relock
+    moment = last + DRAIN_COMMIT
+
+    await env.wait_cycle(last - 80)
+    for register, value in DRAIN_SETTINGS.items():
+        await env.write(REG[register], value)
+    await env.access_at(moment, True, REG["COMMIT"], 1)
+    await env.access_at(moment + 2, False, REG["STATUS"])
+
+    # Refused while the commit waits
+    await env.access_at(last + 200, True, REG["THR_HADRON"], REFILL_SETTINGS["THR_HADRON"])
+    await env.access_at(last + 202, True, REG["COMMIT"], 1)
+
+    # Across the drain, then a new setting
+    drain_reads = [last + first_read + 2 * step for step in range(DRAIN_READS)]
+    for cycle in drain_reads:
+        await env.access_at(cycle, False, REG["STATUS"])
+    refill = last + refill if refill else drain_reads[-1] + 2
+    for index, (register, value) in enumerate(REFILL_SETTINGS.items()):
+        await env.access_at(refill + 2 * index, True, REG[register], value)
+    refill_commit = refill + 2 * len(REFILL_SETTINGS)
+    await env.access_at(refill_commit, True, REG["COMMIT"], 1)
+    await env.access_at(refill_commit + 2, False, REG["STATUS"])
+    await env.access_at(refill_commit + 4, False, REG["THR_HADRON"])
+    await env.access_at(refill_commit + 6, False, COUNTERS["APB_ERRORS"])
+    await env.finish(min_frames=DRAIN_AFTER_LOCK)
+
+    result = env.results[-1]
+    problems = []
+    starts = sorted(event.phase0 for event in result.events)
+    if last not in starts or min((start for start in starts if start > last), default=None) != lock:
+        problems.append(f"the model does not start the last event at {last} and the next one at {lock}")
+
+    pending_open = set(range(lock, lock + 9))
+    cycles = [moment + 2] + drain_reads + [refill_commit + 2]
+    problems += commit_bit_problems(env, cycles, pending_open)
+    reads = status_reads(env)
+    env.log.info("relock at last %+d, STATUS %s", relock,
+                 " ".join(f"{cycle - last:+d}:{reads.get(cycle, -1):x}" for cycle in cycles))
+
+    refused = refused_writes(env)
+    errors = result.counters["APB_ERRORS"]
+    if errors != len(refused):
+        problems.append(f"the model counts {errors} APB errors for {len(refused)} refused writes")
+    if not any(access[0] in (last + 200, last + 202) for access in refused):
+        problems.append("the model accepts the writes while the commit waits")
+
+    # The token reading would refuse the new setting or keep the bits high after the drain
+    trace = env.trace(env.segment, env.segment.end_cycle)
+    with token_reading():
+        other = Model().run(trace)
+    differing = [access[0] for access, ours, theirs in zip(env.segment.apb, result.apb_responses, other.apb_responses)
+                 if ours != theirs]
+    frame, other_frame = frame_of(result, lock), frame_of(other, lock)
+    if frame is None:
+        problems.append(f"no model frame for the event at {lock}")
+    env.log.info("token reading differs in %d APB responses (cycles %s) and %s at the relock", len(differing),
+                 " ".join(f"{cycle - last:+d}" for cycle in differing),
+                 "in the frame" if frame != other_frame else "not in the frame")
+    if relock > regs.FLIGHT_LAST and not differing:
+        problems.append("the token reading of the same run gives the same APB responses")
+    if refill_commit < lock and frame == other_frame:
+        problems.append("the frame at the relock is the same under the token reading")
+    for problem in problems:
+        env.log.error(problem)
+    assert not problems, f"{len(problems)} check(s) failed, first: {problems[0]}"
+
+
+@cocotb.test()
+async def commit_while_events_drain(dut):
+    """The waiting commit applies when the pipeline empties, and a new setting is accepted before the relock."""
+    await commit_while_drain(dut, "commit_while_events_drain", 8 * st.PERIOD, 246, refill=300)
+
+
+@cocotb.test()
+async def commit_drain_meets_phase0(dut):
+    """The relock comes in the first cycle with nothing in flight, and its event runs with the commit."""
+    await commit_while_drain(dut, "commit_drain_meets_phase0", regs.FLIGHT_LAST + 1, 245)
+
+
+@cocotb.test()
+async def commit_again_after_drain(dut):
+    """A second commit four cycles after the pipeline empties also applies at once."""
+    await commit_while_drain(dut, "commit_again_after_drain", 8 * st.PERIOD, 246)
+
+
 CASES = [
     "commit_mid_run",
     "shadow_write_refused_while_busy",
     "commit_one_before_phase0",
     "commit_two_before_phase0",
     "commit_in_phase0_at_lock",
+    "commit_while_events_drain",
+    "commit_drain_meets_phase0",
+    pytest.param("commit_again_after_drain", marks=pytest.mark.xfail(
+        reason="an at-once commit within 17 cycles of another restarts gpf_puppi_recip while busy (NoRestart)")),
 ]
 
 
