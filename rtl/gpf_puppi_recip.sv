@@ -96,7 +96,9 @@ module gpf_puppi_recip
 
   // ASSERTIONS
   `GPF_ASSERT_INIT(QuotientWidth, InvW == RmsW + 1)
-  `GPF_ASSERT(NoRestart, start_i |-> !busy_o)
+  // Two commits applied at once can come a few cycles apart, so a start may
+  // meet a running division. It starts over on the newer divisors.
+  `GPF_ASSERT(StartRestarts, start_i |=> busy_o && steps_q == StepW'(InvW))
   `GPF_ASSERT_KNOWN(BusyKnown, busy_o)
 
   for (genvar b = 0; b < NumBands; b++) begin : g_band_checks

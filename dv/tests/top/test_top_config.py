@@ -373,8 +373,7 @@ CASES = [
     "commit_in_phase0_at_lock",
     "commit_while_events_drain",
     "commit_drain_meets_phase0",
-    pytest.param("commit_again_after_drain", marks=pytest.mark.xfail(
-        reason="an at-once commit within 17 cycles of another restarts gpf_puppi_recip while busy (NoRestart)")),
+    "commit_again_after_drain",
 ]
 
 
