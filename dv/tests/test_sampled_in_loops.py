@@ -5,7 +5,8 @@ REPO = Path(__file__).resolve().parents[2]
 
 # Verilator takes these from the first iteration when they sit in a generate loop
 DELAYED = re.compile(r"\$(?:past|stable|rose|fell|changed)\b|\|=>|##|`GPF_ASSERT_STREAM\b")
-TOKEN = re.compile(r"\bfor\b|\bgenvar\b|\bbegin\b|\bend\b|[();]")
+TOKEN = re.compile(r"\bfor\b|\bgenvar\b|\bbegin\b|\bend(?:module|interface|program)?\b|[();]")
+IDENTIFIER = re.compile(r"\s*([A-Za-z_]\w*)")
 
 
 def strip_comments(text):
@@ -19,12 +20,15 @@ def strip_comments(text):
 def loop_spans(text):
     """Character spans of the bodies of generate for loops."""
     tokens = [(match.start(), match.group(0)) for match in TOKEN.finditer(text)]
-    spans, stack = [], []
+    spans, stack, genvars = [], [], set()
     index = 0
     while index < len(tokens):
         start, token = tokens[index]
-        if token == "for" and index + 2 < len(tokens) and tokens[index + 1][1] == "(" \
-                and tokens[index + 2][1] == "genvar":
+        # A loop variable is a genvar declared in the header or earlier in the module
+        variable = None
+        if token == "for" and index + 1 < len(tokens) and tokens[index + 1][1] == "(":
+            variable = IDENTIFIER.match(text, tokens[index + 1][0] + 1)
+        if variable and variable.group(1) in genvars | {"genvar"}:
             depth, index = 0, index + 1
             while True:
                 depth += {"(": 1, ")": -1}.get(tokens[index][1], 0)
@@ -41,6 +45,11 @@ def loop_spans(text):
             spans.append((tokens[index][0], end))
             index = body
             continue
+        if token == "genvar":
+            declaration = text[start + len(token):text.find(";", start)]
+            genvars.update(re.findall(r"[A-Za-z_]\w*", declaration))
+        elif token.startswith("end") and token != "end":
+            genvars.clear()
         if token == "begin":
             stack.append(None)
         elif token == "end" and stack:
@@ -79,9 +88,22 @@ module probe (input logic clk_i);
     end
   end
   `GPF_ASSERT(Outside, $past(a_q) || g_lane[1].b)
+  genvar g, h;
+  for (g = 0; g < 2; g++) begin : g_declared
+    `GPF_ASSERT(Declared, $rose(a_q[g]))
+  end
+endmodule
+
+module other (input logic clk_i);
+  logic [1:0] a_q;
+  always_ff @(posedge clk_i) begin
+    for (g = 0; g < 2; g++) begin
+      a_q[g] <= $past(a_q[g]);
+    end
+  end
 endmodule
 """
-    assert delayed_in_loops(text) == [(8, "$past"), (10, "|=>"), (12, "$stable")]
+    assert delayed_in_loops(text) == [(8, "$past"), (10, "|=>"), (12, "$stable"), (21, "$rose")]
 
 
 def test_no_delayed_sample_in_generate_loop():
