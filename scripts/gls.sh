@@ -6,7 +6,11 @@ source scripts/common.sh
 : "${FLOW_HOME:?must point to the OpenROAD flow scripts}"
 flat=${GPF_GLS_FLAT:-gates}
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-read -ra blocks <<<"$(hard_blocks_of gpf_top)"
+if ! list=$(hard_blocks_of gpf_top) || [[ -z $list ]]; then
+  echo "gls FAILED: no list of the blocks of gpf_top from syn/config.mk" >&2
+  exit 1
+fi
+read -ra blocks <<<"$list"
 
 # The flat part of gpf_top comes from the assembly's routed netlist. A mixed
 # run takes it from the RTL through Yosys instead, for bring-up before the
