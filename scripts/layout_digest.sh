@@ -71,11 +71,12 @@ while read -r source; do
 done < <(tr ' ' '\n' <"$depends" | sed '/^$/d')
 
 # FLOW CONFIGURATION
-syn_files=(syn/constraints.sdc syn/config.mk syn/unbuffered_reset.tcl)
+# sta.tcl writes the timing models that are kept with the layout
+flow_files=(syn/constraints.sdc syn/config.mk syn/unbuffered_reset.tcl scripts/sta.tcl)
 if [[ -n $hard_blocks ]]; then
-  syn_files+=(syn/assembly.mk syn/pdn_top.tcl)
+  flow_files+=(syn/assembly.mk syn/pdn_top.tcl)
 fi
-for file in "${syn_files[@]}"; do
+for file in "${flow_files[@]}"; do
   entries+=("$(sha256sum "$file" | cut -d' ' -f1)  $file")
 done
 
