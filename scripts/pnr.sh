@@ -23,45 +23,136 @@ if [[ -n $hard_blocks ]]; then
   report_options=(--assembly)
 fi
 
-# Sources of the layout: the digest of layout_digest.sh, the git revision and
-# whether the tree had uncommitted changes. Kept layouts of other blocks do not
-# count as changes.
+# Sources of the layout: the digest of layout_digest.sh, the git revision,
+# whether the tree had uncommitted changes and the flow variables that the run
+# changed. Kept layouts of other blocks do not count as changes.
 write_source_record() {
-  local tree=$1 modified=no
-  if [[ -n $(git -C "$tree" --no-optional-locks status --porcelain -- . ':!syn/blocks') ]]; then
+  local tree=$1 record=$2 top status digest inputs revision modified=no
+  shift 2
+  if ! top=$(git -C "$tree" rev-parse --show-toplevel) || [[ $top != "$(cd "$tree" && pwd -P)" ]]; then
+    echo "pnr FAILED: $tree is not the top of a git checkout" >&2
+    exit 1
+  fi
+  if ! status=$(git -C "$tree" --no-optional-locks status --porcelain -- . ':!syn/blocks') ||
+    ! revision=$(git -C "$tree" rev-parse HEAD); then
+    echo "pnr FAILED: git cannot read the state of $tree" >&2
+    exit 1
+  fi
+  if [[ -n $status ]]; then
     modified=yes
   fi
+  if ! digest=$(scripts/layout_digest.sh "$block" "$tree") ||
+    ! inputs=$(scripts/layout_digest.sh --inputs "$block" "$tree"); then
+    echo "pnr FAILED: no digest of $block in $tree" >&2
+    exit 1
+  fi
   {
-    echo "digest $(scripts/layout_digest.sh "$block" "$tree")"
-    echo "revision $(git -C "$tree" rev-parse HEAD)"
+    echo "digest $digest"
+    echo "revision $revision"
     echo "modified $modified"
-    scripts/layout_digest.sh --inputs "$block" "$tree" | sed 's/^/input /'
-  } >"$2"
+    printf '%s\n' "$@"
+    printf '%s\n' "$inputs" | sed 's/^/input /'
+  } >"$record"
+}
+
+# FLOW OVERRIDES
+# A variable given on the command line of pnr.sh or of make pnr, or one of the
+# ?= defaults of config.mk taken from the environment, changes the layout but
+# not the digest. Each is recorded, and such a layout is never kept. The
+# thread count (NUM_CORES) does not count.
+flow_overrides() {
+  local argument name words=()
+  for argument in "$@"; do
+    if [[ $argument != NUM_CORES=* ]]; then
+      echo "override argument $argument"
+    fi
+  done
+
+  # make passes its command-line variables on after " -- " in MAKEFLAGS, with
+  # blanks escaped by a backslash, and the flow's make takes them as its own
+  if [[ ${MAKEFLAGS:-} == *' -- '* ]]; then
+    # shellcheck disable=SC2162
+    read -a words <<<"${MAKEFLAGS#* -- }"
+  fi
+  for argument in "${words[@]}"; do
+    if [[ $argument != NUM_CORES=* && $argument != "BLOCK=$block" ]]; then
+      echo "override make $argument"
+    fi
+  done
+
+  for name in CORE_UTILIZATION PLACE_DENSITY GPF_HARD_BLOCKS; do
+    if [[ -n ${!name+set} ]]; then
+      echo "override environment $name=${!name}"
+    fi
+  done
 }
 
 # KEPT FILES
 # The abstract, the routed netlist and every input of pnr_report.py go to
 # syn/blocks/<block>, laid out as in the work folder. gzip -n leaves out the
-# name and time, so the same file always packs to the same bytes.
+# name and time, so the same file always packs to the same bytes. In text files
+# the work folder, the tree and the flow are named <work>, <repo> and
+# $FLOW_HOME instead of their paths on this machine.
 keep_file() {
-  local from=$1 to=$2
+  local from=$1 to=$2 text
   if [[ ! -f $from ]]; then
     echo "pnr FAILED: $from is missing, the layout of $block is not finished" >&2
     exit 1
   fi
   mkdir -p "$(dirname "$staging/$to")"
-  if [[ $(stat -c %s "$from") -gt 8192 || $to == *.v || $to == *.lef || $to == *.lib ]]; then
-    gzip -n -9 -c "$from" >"$staging/$to.gz"
+  text=$staging/.text
+  if grep -qI . "$from"; then
+    GPF_WORK=$work GPF_REPO=$PWD GPF_TREE=${GPF_SOURCE_TREE:-$PWD} GPF_FLOW=${FLOW_HOME%/} perl -pe '
+      s/\Q$ENV{GPF_WORK}\E/<work>/g;
+      s/\Q$ENV{GPF_REPO}\E/<repo>/g;
+      s/\Q$ENV{GPF_TREE}\E/<repo>/g;
+      s/\Q$ENV{GPF_FLOW}\E/\$FLOW_HOME/g;
+    ' "$from" >"$text"
   else
-    cp "$from" "$staging/$to"
+    cp "$from" "$text"
   fi
+  if [[ $(stat -c %s "$from") -gt 8192 || $to == *.v || $to == *.lef || $to == *.lib ]]; then
+    gzip -n -9 -c "$text" >"$staging/$to.gz"
+  else
+    mv "$text" "$staging/$to"
+  fi
+  rm -f "$text"
+}
+
+# A packing run ends with an error, a full layout only leaves its work folder
+refuse_keep() {
+  if [[ -n ${GPF_KEEP_ONLY:-} ]]; then
+    echo "pnr FAILED: $block is not kept, because $1" >&2
+    exit 1
+  fi
+  echo "== $block: not kept, because $1"
 }
 
 keep_layout() {
-  local record=$1 step files
+  local record=$1 step files file overrides
   if [[ -n $hard_blocks ]] && grep -qv ' kept ' "$work/abstracts_$block.txt"; then
-    echo "== $block: not kept, because it was laid out on early abstracts"
+    refuse_keep "it was laid out on early abstracts"
     return
+  fi
+  overrides=$(sed -n 's/^override [a-z]* //p' "$record" | sort -u | tr '\n' ' ')
+  if [[ -n $overrides ]]; then
+    refuse_keep "its run changed flow variables: ${overrides% }"
+    return
+  fi
+
+  # An early abstract written later into this work folder replaces the models
+  if [[ -z $hard_blocks ]]; then
+    if [[ -f $work/abstract/$block.stage ]]; then
+      echo "pnr FAILED: $work/abstract holds an early abstract of $block from $(<"$work/abstract/$block.stage")," \
+        "not that of the routed layout" >&2
+      exit 1
+    fi
+    for file in "$results/$block.lef" "$work/abstract/${block}_WC.lib" "$work/abstract/${block}_BC.lib"; do
+      if [[ -f $file && $file -ot $results/6_final.v ]]; then
+        echo "pnr FAILED: $file is older than the routed netlist $results/6_final.v" >&2
+        exit 1
+      fi
+    done
   fi
   if [[ $(sed -n 's/^modified //p' "$record") == yes ]]; then
     echo "== $block: note that the tree had uncommitted changes, which the MANIFEST records"
@@ -102,10 +193,14 @@ keep_layout() {
   (cd "$kept" && find . -type f -printf '%s %P\n' | LC_ALL=C sort -k2)
 }
 
+: "${FLOW_HOME:?must point to the OpenROAD flow scripts}"
+
 # KEEP ONLY
-# Packs a finished layout without running the flow. A work folder from before
-# the source record was written is matched to its tree with GPF_SOURCE_TREE,
-# which must hold exactly the sources that the layout was started from.
+# Packs a finished layout without running the flow. A work folder without a
+# source record is matched to its tree with GPF_SOURCE_TREE, which must hold
+# exactly the sources that the layout was started from. The record is then
+# taken from that tree with the digest of this script, which is also the way to
+# repack a layout whose record has an older form of the digest.
 if [[ -n ${GPF_KEEP_ONLY:-} ]]; then
   record=$source_record
   if [[ -f $source_record && -n ${GPF_SOURCE_TREE:-} ]]; then
@@ -118,14 +213,13 @@ if [[ -n ${GPF_KEEP_ONLY:-} ]]; then
       exit 1
     fi
     record=$(mktemp)
-    write_source_record "$GPF_SOURCE_TREE" "$record"
+    write_source_record "$GPF_SOURCE_TREE" "$record" "overrides not recorded"
   fi
   scripts/pnr_report.py "${report_options[@]}" "$work" "$block"
   keep_layout "$record"
   exit 0
 fi
 
-: "${FLOW_HOME:?must point to the OpenROAD flow scripts}"
 require_sources rtl/gpf_syn.f
 mkdir -p "$work"
 
@@ -189,38 +283,54 @@ done
 # out. Its abstract is written from that stage of a layout in the work home
 # GPF_ABSTRACT_FROM (default our own), which is only read. The models come from
 # one OpenROAD run per corner, because the flow's BC model carries WC delays.
-# The digest is that of our tree, so the stage copied must come from the same
-# sources.
+# The stage is copied to a folder of its own under abstract/, so the routed
+# results of a work folder are never overwritten. The digest is that of the
+# layout the stage comes from, which must match our tree.
 if [[ -n ${GPF_ABSTRACT_STAGE:-} ]]; then
   if [[ -n $hard_blocks ]]; then
     echo "pnr FAILED: $block has no abstract, it is the assembly" >&2
     exit 1
   fi
   stage=$GPF_ABSTRACT_STAGE
-  from=${GPF_ABSTRACT_FROM:-$work}/${results#"$work"/}
+  home=${GPF_ABSTRACT_FROM:-$work}
+  from=$home/${results#"$work"/}
   for file in "$from/$stage.odb" "$from/$stage.sdc"; do
     if [[ ! -f $file ]]; then
       echo "pnr FAILED: $file is missing, the layout of $block has not reached $stage" >&2
       exit 1
     fi
   done
-  mkdir -p "$results"
-  if [[ $(realpath "$from") != $(realpath "$results") ]]; then
-    cp -p "$from/$stage.odb" "$from/$stage.sdc" "$results/"
+  record=$home/source_$block.txt
+  if [[ ! -f $record ]]; then
+    echo "pnr FAILED: $record is missing, so the sources of that layout are unknown" >&2
+    exit 1
   fi
+  digest=$(sed -n 's/^digest //p' "$record")
+  current=$(scripts/layout_digest.sh "$block")
+  if [[ $digest != "$current" ]]; then
+    echo "pnr FAILED: the layout in $home was made from other sources (digest $digest), this tree gives $current" >&2
+    exit 1
+  fi
+
+  early=$work/abstract/early_$block
+  rm -rf "$early"
+  mkdir -p "$early"
+  cp -p "$from/$stage.odb" "$from/$stage.sdc" "$early/"
   for corner in WC BC; do
     log=$work/abstract_${block}_$corner.log
     echo "== $block: abstract from $stage at $corner (log: $log)"
-    if ! "${flow[@]}" CORNERS= CORNER="$corner" ABSTRACT_SOURCE="$stage" do-generate_abstract >"$log" 2>&1; then
+    if ! "${flow[@]}" CORNERS= CORNER="$corner" ABSTRACT_SOURCE="$stage" RESULTS_DIR="$early" \
+      LOG_DIR="$early" do-generate_abstract >"$log" 2>&1; then
       tail -30 "$log" >&2
       echo "pnr FAILED writing the abstract (log: $log)" >&2
       exit 1
     fi
-    mv "$results/${block}_typ.lib" "$work/abstract/${block}_$corner.lib"
+    mv "$early/${block}_typ.lib" "$work/abstract/${block}_$corner.lib"
   done
-  cp "$results/$block.lef" "$work/abstract/$block.lef"
+  mv "$early/$block.lef" "$work/abstract/$block.lef"
+  rm -rf "$early"
   echo "$stage" >"$work/abstract/$block.stage"
-  scripts/layout_digest.sh "$block" >"$work/abstract/$block.digest"
+  echo "$current" >"$work/abstract/$block.digest"
   exit 0
 fi
 
@@ -229,9 +339,18 @@ fi
 # results of an earlier configuration would be mixed in. They go first.
 rm -rf "$results" "$logs" "$reports" "$objects"
 rm -f "$work/abstract/$block".{lef,stage,digest} "$work/abstract/${block}"_{WC,BC}.lib \
-  "$work/sta_${block}"_{WC,BC}.log "$work/paths_${block}"_*.rpt "$work/abstract_$block.log"
-write_source_record "$PWD" "$source_record"
+  "$work/sta_${block}"_{WC,BC}.log "$work/paths_${block}"_*.rpt "$work/abstract_$block.log" \
+  "$source_record"
+mapfile -t overrides < <(flow_overrides "$@")
+if ((${#overrides[@]} == 0)); then
+  overrides=("overrides none")
+fi
+write_source_record "$PWD" "$source_record" "${overrides[@]}"
 echo "== $block: digest $(sed -n 's/^digest //p' "$source_record")"
+if grep -q '^override ' "$source_record"; then
+  echo "== $block: note that the run changes flow variables, so the layout will not be kept:"
+  sed -n 's/^override /  /p' "$source_record"
+fi
 
 # LAYOUT TO DETAILED ROUTE AND EXTRACTION
 log=$work/flow_$block.log

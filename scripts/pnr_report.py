@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 
 import gzip
+import os
 import re
 import sys
 from pathlib import Path
@@ -227,6 +228,13 @@ def model_arcs(path):
 
 
 def nominal(library):
+    # A kept layout names the platform libraries from $FLOW_HOME
+    if library.startswith("$FLOW_HOME/"):
+        if not os.environ.get("FLOW_HOME"):
+            raise ReportError(f"FLOW_HOME is not set, so {library} cannot be read")
+        library = os.environ["FLOW_HOME"] + library.removeprefix("$FLOW_HOME")
+    if not Path(library).is_file():
+        raise ReportError(f"{library} is missing")
     opener = gzip.open if library.endswith(".gz") else open
     with opener(library, "rt", errors="replace") as stream:
         head = stream.read(20000)

@@ -1,4 +1,5 @@
 import gzip
+import os
 import re
 import subprocess
 import sys
@@ -145,9 +146,9 @@ def work(tmp_path):
     return tmp_path
 
 
-def run(work):
+def run(work, env=None):
     return subprocess.run([sys.executable, str(SCRIPT), str(work), BLOCK],
-                          capture_output=True, text=True, timeout=60)
+                          capture_output=True, text=True, timeout=60, env=env)
 
 
 def edit(path, old, new):
@@ -285,6 +286,22 @@ def test_kept_layout_gives_the_same_figures(work, tmp_path_factory):
     assert from_work.returncode == 0, from_work.stderr
     assert from_kept.returncode == 0, from_kept.stderr
     assert from_kept.stdout == from_work.stdout
+
+
+def test_kept_layout_reads_libraries_from_flow_home(work, tmp_path_factory):
+    kept = keep(work, tmp_path_factory.mktemp("kept"))
+    for corner in CORNERS:
+        edit(sta(corner)(kept), f"LIBRARY {work}/", "LIBRARY $FLOW_HOME/")
+    environment = {name: value for name, value in os.environ.items() if name != "FLOW_HOME"}
+    from_work = run(work, environment)
+    from_kept = run(kept, environment | {"FLOW_HOME": str(work)})
+    assert from_work.returncode == 0, from_work.stderr
+    assert from_kept.returncode == 0, from_kept.stderr
+    assert from_kept.stdout == from_work.stdout
+
+    unset = run(kept, environment)
+    assert unset.returncode != 0
+    assert "FLOW_HOME is not set" in unset.stderr, unset.stderr
 
 
 def test_kept_layout_without_route_log_fails(work, tmp_path_factory):
