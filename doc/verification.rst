@@ -128,6 +128,14 @@ Top-level test list
        and in, the phase 0 of the confirming header, bit-exact with the
        COMMIT_BUSY and COMMIT_PENDING reads around it, and shadow writes
        while the event at that phase 0 is in flight
+   * - ``commit_while_events_drain``, ``commit_drain_meets_phase0``,
+       ``commit_again_after_drain``
+     - COMMIT after the last event of a lock has started, lock lost by four
+       misses, COMMIT_BUSY and COMMIT_PENDING read across the cycle the last
+       event leaves, a new setting written and committed after it, relock far
+       off, in the first empty cycle, or with a second at-once commit seven
+       cycles after the first. Bit-exact, and checked to differ from a
+       token-only reading of the commit rule
    * - ``shadow_write_refused_while_busy``
      - Shadow and COMMIT writes while COMMIT_BUSY, unmapped and read-only
        accesses
@@ -793,14 +801,6 @@ suite.
        register proof, and the header view and object data of the receiver
        proof, exist only in their harnesses and have no concurrent assertion
        in simulation.
-   * - COMMIT while the last events drain
-     - A COMMIT written while events are in flight, after a loss of lock,
-       waits for a token by the specification, and COMMIT_BUSY stays 1 until
-       the frame decision of the event that takes it. The microarchitecture
-       applies it at once when the last event in flight leaves. The frames
-       are the same either way, because the next event runs with the new
-       values in both. The model gives no STATUS value in that window, no
-       test reads it, and the specification does not say which is meant.
    * - Cover points on unit internals
      - ``EpAtLimitInLinkRange`` and ``QualityAtMinimum`` are taken on the
        links that the EM claim step keeps, in the cycle the electron tags
@@ -865,14 +865,13 @@ suite.
        synthesis switched off). Block to block paths also fail hold by up to
        585 ps at WC.
    * - Hold and removal at the assembly inputs
-     - The SDC keeps the instance ports on the edge of ``clk_i`` and lets an
-       input change 2% of the period after it, and ``rst_ni`` is timed the
-       same way, but the register tree of the assembly is about 1.4 ns deep
-       at WC. After clock tree synthesis 4,648 endpoints fail hold or
-       removal, the worst removal by 1,121 ps. The
-       flow's hold repair stopped at its buffer limit (RSZ-0060) after
-       11,615 buffers. The minimum input delays of ``gpf_top`` need a
-       decision in the SDC.
+     - With the ports on the bare edge of ``clk_i``, the assembly's register
+       tree of about 1.4 ns at WC made 4,648 endpoints fail hold or removal
+       after clock tree synthesis, and hold repair stopped at its buffer
+       limit. The SDC now gives the instance port delays from the clock pin
+       of the flop behind ``out_tvalid_o``. No assembly has been laid out
+       with it, and the one reference flop stands for the whole instance only
+       as far as the assembly's tree is balanced.
    * - One latency for every neighbour
      - Block ports are timed against a neighbour clock 125 ps behind the edge
        of ``clk_i``, the shallowest block tree seen. A neighbour with a deeper
@@ -907,6 +906,25 @@ suite.
      - Their synthesis step log was cut short by a rerun that was stopped, so
        ``make pnr`` reports their run time and memory as unknown. Their
        netlists and later results are from the first run.
-   * - Stale layout steps
-     - ``make pnr`` keeps old results after a change of the flow
-       configuration or its hook scripts (design review L7).
+   * - Inputs of the layout digest
+     - The digest of a kept layout (``scripts/layout_digest.sh``) covers the
+       block's RTL as synthesis reads it, ``config.mk``, ``constraints.sdc``,
+       ``unbuffered_reset.tcl`` and ``scripts/sta.tcl``, but not the versions
+       of the flow and its tools. Any byte change of those four files,
+       comments and the assembly-only branch of the SDC included, makes every
+       kept layout stale. Only arguments to ``pnr.sh``, variables on the
+       ``make pnr`` command line and ``CORE_UTILIZATION``, ``PLACE_DENSITY``
+       and ``GPF_HARD_BLOCKS`` from the environment are recorded as flow
+       overrides. Other defaults that the flow's own makefiles set with
+       ``?=`` can still be changed from the environment unrecorded.
+   * - Layouts kept from an earlier record
+     - A layout started before its work folder held a record of its flow
+       variables is kept with ``GPF_SOURCE_TREE`` and a MANIFEST that says
+       ``overrides not recorded``. Its floorplan utilization and placement
+       density were checked in its step logs by hand.
+   * - Early abstract guard
+     - An early abstract written into a work folder that holds a routed
+       layout replaces that layout's timing models, and its stage file is
+       the only guard. Kept text files have the work folder, the tree and
+       ``$FLOW_HOME`` replaced, and other absolute paths are left as they
+       are.
