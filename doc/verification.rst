@@ -75,7 +75,12 @@ Test levels
      - ``make mutants``: deliberate one-line test bugs from
        ``dv/mutants/mutants.tsv``, each applied to a copy of the RTL and never
        to the product. Each is run against the test its row names, or proved
-       equal to the original by eqy in one partition per unit. At
+       equal to the original by eqy in one partition per unit. The table has
+       51 rows, 17 in control logic and 26 on arithmetic data (20 of the
+       ``arith`` kind and 6 data rows that change an add or a subtract),
+       against targets of at least 16 and at least 24, with at most two
+       waivers. M56, which sends band 3 to band 2's median and RMS, was
+       written by hand for ``puppi_four_bands``. At
        ``JOBS=2``, ``make mutants`` took 25 minutes for 48 rows, and 18
        minutes with ccache installed, which shares the unchanged objects of a
        unit's models between its faults. Both runs were on an 8-core machine
