@@ -823,8 +823,7 @@ suite.
        enters as one increment.
    * - Hold margin before clock tree
      - The hold slack at the fast corner is +1.3 ps on the synthesized
-       instance with an ideal clock (``make synth``), from a run before the
-       block port budgets. With the current SDC the arbiter synthesized alone
+       instance with an ideal clock (``make synth`` with the current SDC). With the current SDC the arbiter synthesized alone
        keeps +4.2 ps, on a flop that drives the read address of a
        register-file macro (library hold 50 ps), and the weight unit alone
        +16.3 ps, on an input port that drives a macro's write data (``make
@@ -849,11 +848,6 @@ suite.
        their added buffers and resized cells, have not been simulated. The
        run sends one kind of traffic (full occupancy, lane always ready) and
        no APB writes.
-   * - Synthesis figures before the port budgets
-     - The README's ``make synth`` slacks for ``gpf_top`` come from a run
-       before the block port budgets of the current SDC. Unit runs of
-       ``gpf_cadence`` and ``gpf_regs`` with the current SDC meet both
-       corners, but the instance has not been synthesized again.
    * - Assembly only on early abstracts
      - ``make pnr BLOCK=gpf_top`` has run only on abstracts of placed blocks
        (``3_place`` to ``5_1_grt``, listed in ``abstracts_gpf_top.txt``), so

@@ -69,7 +69,7 @@ and is not declared yet. These targets are missed today:
 - The receiver proof checks the header view and the object data only in its
   harness, so these two properties have no concurrent assertion in
   simulation.
-- Each PUPPI cone slice synthesizes to 34,808 cells against the plan's budget
+- Each PUPPI cone slice synthesizes to about 35,100 cells against the plan's budget
   of about 30,000.
 
 | Figure | Target | Measured | Make target |
@@ -92,10 +92,10 @@ and is not declared yet. These targets are missed today:
 | CI run time | about 30 minutes, about 10 for lint, test and elaboration | 19 min with `JOBS=4` on eight cores (coverage 11 min 40 s), 29 min with `JOBS=2` beside running layouts; not timed on two cores | `.ci/run` (`make lint coverage elab mutants formal`) |
 | Line and branch coverage | 90% per unit, 95% for the instance | 100% line in every unit, 100% branch except the PUPPI cone at 97.2% (one unreachable arm), instance 100% line and 99.8% branch | `make coverage` |
 | Functional cover points | every point reached | 81 of 81 | `make coverage` |
-| Setup slack at the slow corner (WC), 320 MHz, after routing | at least 0 | routed blocks: `gpf_sorter` +398.9 ps, `gpf_puppi_cone` +379.3 ps, `gpf_had_linker` +337.5 ps, `gpf_regs` +255.1 ps; the other three blocks and the assembly are not routed yet; +1,414 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
+| Setup slack at the slow corner (WC), 320 MHz, after routing | at least 0 | routed blocks: `gpf_sorter` +398.9 ps, `gpf_puppi_cone` +379.3 ps, `gpf_had_linker` +337.5 ps, `gpf_regs` +255.1 ps; the other three blocks and the assembly are not routed yet; +1,077.7 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
 | Hold slack at the fast corner (BC), after routing | at least 0 | routed blocks: `gpf_sorter` +31.5 ps, `gpf_puppi_cone` +22.0 ps, `gpf_had_linker` +24.0 ps, `gpf_regs` +33.4 ps; the other three blocks and the assembly are not routed yet; +1.3 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
 | Cells, area and DRC after routing | every block under about 40,000 cells, no DRC | `gpf_sorter` 20,224 cells, 2,887 um2, 0 DRC; `gpf_puppi_cone` 35,187 cells, 4,560 um2, 0 DRC; `gpf_had_linker` 27,879 cells, 3,387 um2, 0 DRC; `gpf_regs` 19,319 cells, 2,442 um2, 0 DRC | `make pnr BLOCK=<block>` |
-| Cells per unit | about 30,000 (plan budget) | at most 26,639 (arbiter), except each PUPPI cone slice at 34,808 | `make synth` |
+| Cells per unit | about 30,000 (plan budget) | at most 26,639 (arbiter), except each PUPPI cone slice at 35,065 to 35,318 | `make synth` |
 
 `make synth` times the synthesized netlist with an ideal clock and no wire
 load, so the slacks show the logic depth only. They come from a run before
@@ -106,16 +106,16 @@ with the earlier SDC and signed off with the current one. The other blocks and
 the assembly are in the known issues. The gate-level test (`make gls`) has
 passed once, on the synthesized netlists of the assembly and its blocks.
 
-The last synthesis run gave 307,838 cells for the instance:
+The last synthesis run (`make synth` at revision 719be17, with the current SDC) gave 309,260 cells for the instance, with +1,077.7 ps of setup slack at WC and +1.3 ps of hold slack at BC on an ideal clock:
 
 | Unit | Cells |
 |---|---|
-| gpf_puppi_cone (4 slices) | 139,233 |
+| gpf_puppi_cone (4 slices, 35,065 to 35,318 each) | 140,605 |
 | gpf_pf_arbiter (plus gpf_pf_sums 17,102 and gpf_pf_neutral 6,860) | 2,677 |
 | gpf_had_linker (plus 24 x gpf_had_linker_pe, 25,847) | 247 |
-| gpf_em_linker (plus its gpf_track_claim, 24,399) | 1,294 |
+| gpf_em_linker (plus its gpf_track_claim, 24,491) | 1,294 |
 | gpf_mu_linker (plus its gpf_track_claim, 4,826) | 72 |
-| gpf_sorter | 20,915 |
+| gpf_sorter | 20,871 |
 | gpf_regionizer (plus 4 x gpf_regionizer_locate, 4,972) | 18,064 |
 | gpf_puppi_weight (plus gpf_puppi_recip, 1,971) | 10,046 |
 | gpf_regs (plus 46 x gpf_counter, 9,612) | 8,797 |
