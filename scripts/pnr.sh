@@ -195,12 +195,41 @@ keep_layout() {
 
 : "${FLOW_HOME:?must point to the OpenROAD flow scripts}"
 
+require_sources rtl/gpf_syn.f
+mkdir -p "$work"
+
+flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
+  WORK_HOME="$work" FLOW_VARIANT=base BLOCK="$block" DESIGN_NAME="$block"
+  DESIGN_NICKNAME="$block" "$@")
+flow_var() {
+  "${flow[@]}" "print-$1" | sed -n "s|^$1: ||p"
+}
+if [[ $(flow_var RESULTS_DIR) != "$results" ]]; then
+  echo "pnr FAILED: the flow writes to $(flow_var RESULTS_DIR), not $results" >&2
+  exit 1
+fi
+
+# TIMING WITH EXTRACTED PARASITICS AND THE MODEL OF EACH CORNER
+time_corner() {
+  local corner=$1 check=$2 model=()
+  if [[ -z $hard_blocks ]]; then
+    model=(GPF_MODEL="$work/abstract/${block}_$corner.lib")
+  fi
+  env GPF_TOP="$block" GPF_CORNER="$corner" GPF_CHECK="$check" GPF_NETLIST="$results/6_final.v" \
+    GPF_SPEF="$results/6_final.spef" GPF_LIBS="$(flow_var "${corner}_LIB_FILES")" \
+    "${model[@]}" \
+    GPF_PATHS="$work/paths_${block}_${corner}_$check.rpt" \
+    sta -no_init -no_splash -exit scripts/sta.tcl >"$work/sta_${block}_$corner.log" 2>&1 || true
+}
+
 # KEEP ONLY
 # Packs a finished layout without running the flow. A work folder without a
 # source record is matched to its tree with GPF_SOURCE_TREE, which must hold
 # exactly the sources that the layout was started from. The record is then
 # taken from that tree with the digest of this script, which is also the way to
-# repack a layout whose record has an older form of the digest.
+# repack a layout whose record has an older form of the digest. GPF_RETIME
+# times the routed netlist and writes its models again first, for a layout
+# whose sign-off script has changed since it was routed.
 if [[ -n ${GPF_KEEP_ONLY:-} ]]; then
   record=$source_record
   if [[ -f $source_record && -n ${GPF_SOURCE_TREE:-} ]]; then
@@ -215,23 +244,14 @@ if [[ -n ${GPF_KEEP_ONLY:-} ]]; then
     record=$(mktemp)
     write_source_record "$GPF_SOURCE_TREE" "$record" "overrides not recorded"
   fi
+  if [[ -n ${GPF_RETIME:-} ]]; then
+    echo "== $block: timing and models again with the current scripts/sta.tcl"
+    time_corner WC max
+    time_corner BC min
+  fi
   scripts/pnr_report.py "${report_options[@]}" "$work" "$block"
   keep_layout "$record"
   exit 0
-fi
-
-require_sources rtl/gpf_syn.f
-mkdir -p "$work"
-
-flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
-  WORK_HOME="$work" FLOW_VARIANT=base BLOCK="$block" DESIGN_NAME="$block"
-  DESIGN_NICKNAME="$block" "$@")
-flow_var() {
-  "${flow[@]}" "print-$1" | sed -n "s|^$1: ||p"
-}
-if [[ $(flow_var RESULTS_DIR) != "$results" ]]; then
-  echo "pnr FAILED: the flow writes to $(flow_var RESULTS_DIR), not $results" >&2
-  exit 1
 fi
 
 # ABSTRACTS OF THE HARD BLOCKS
@@ -371,18 +391,7 @@ if [[ -z $hard_blocks ]] && ! "${flow[@]}" do-generate_abstract >"$work/abstract
   exit 1
 fi
 
-# TIMING WITH EXTRACTED PARASITICS AND THE MODEL OF EACH CORNER
-time_corner() {
-  local corner=$1 check=$2 model=()
-  if [[ -z $hard_blocks ]]; then
-    model=(GPF_MODEL="$work/abstract/${block}_$corner.lib")
-  fi
-  env GPF_TOP="$block" GPF_CORNER="$corner" GPF_CHECK="$check" GPF_NETLIST="$results/6_final.v" \
-    GPF_SPEF="$results/6_final.spef" GPF_LIBS="$(flow_var "${corner}_LIB_FILES")" \
-    "${model[@]}" \
-    GPF_PATHS="$work/paths_${block}_${corner}_$check.rpt" \
-    sta -no_init -no_splash -exit scripts/sta.tcl >"$work/sta_${block}_$corner.log" 2>&1 || true
-}
+# SIGN-OFF TIMING
 time_corner WC max
 time_corner BC min
 if [[ -z $hard_blocks ]]; then

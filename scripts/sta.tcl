@@ -89,8 +89,12 @@ if {[info exists ::env(GPF_SPEF)]} {
   foreach port [all_outputs] {
     lappend endpoints [sta::get_port_pin $port]
   }
+  # The write clock of a register-file macro is listed as an endpoint because
+  # its data pins name it as their clock, but it is a clock pin and has no
+  # required time of its own.
   foreach pin [sta::endpoints] {
-    if {![$pin is_top_level_port] && [get_property $pin direction] eq "input"} {
+    if {![$pin is_top_level_port] && [get_property $pin direction] eq "input"
+        && ![get_property $pin is_clock]} {
       lappend endpoints $pin
     }
   }
