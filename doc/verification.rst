@@ -688,9 +688,10 @@ We know of these limits of the measurement:
 Planned work
 ------------
 
-- Placement and routing of the remaining blocks and of the assembly
-  (``make pnr``, see the layout notes in ``syn/``).
-- The gate-level stream test again on the final netlists of the layout.
+- Placement and routing of ``gpf_pf_arbiter``, ``gpf_sorter``,
+  ``gpf_had_linker`` and ``gpf_puppi_cone``, then of the assembly on the kept
+  abstracts (``make pnr``, see the layout notes in ``syn/``).
+- The gate-level stream test on the kept routed netlists (``make gls``).
 
 Known issues
 ------------
@@ -829,29 +830,30 @@ suite.
        +16.3 ps, on an input port that drives a macro's write data (``make
        synth TOP=<unit>``). The real figure comes with the clock tree.
    * - Layout not finished
-     - ``gpf_sorter``, ``gpf_puppi_cone``, ``gpf_had_linker`` and
-       ``gpf_regs`` are routed and meet every check at both corners (``make
-       pnr``). ``gpf_em_linker``, ``gpf_regionizer`` and ``gpf_pf_arbiter``
-       reached global route but have not finished detailed route, and the
-       assembly has not been routed, so the instance has no routed figures
-       yet.
+     - ``gpf_em_linker``, ``gpf_regionizer`` and ``gpf_regs`` are routed
+       with the current SDC, meet every check at both corners and are kept
+       in ``syn/blocks`` (``make pnr``). ``gpf_pf_arbiter`` was in detailed
+       route when the work stopped, and ``gpf_sorter``, ``gpf_had_linker``
+       and ``gpf_puppi_cone`` were stopped before detailed route, so these
+       four have no kept layout. The assembly cannot start until all seven
+       are kept, so the instance has no routed figures.
    * - Blocks built with the earlier SDC
-     - Every block layout so far was placed and routed with the block port
-       delays against the ideal edge of ``clk_i``, and only signed off with
-       the neighbour clock. Hold repair put thousands of buffers on block
-       inputs for this (4,507 in ``gpf_em_linker``), which a new layout with
-       the current SDC would not need.
-   * - Gate-level test on synthesized netlists only
-     - ``make gls`` passes with 60 events on the assembly's first
-       synthesized netlist and the blocks' synthesized netlists, with zero
-       delays. The netlists after placement, clock tree and routing, with
-       their added buffers and resized cells, have not been simulated. The
-       run sends one kind of traffic (full occupancy, lane always ready) and
-       no APB writes.
+     - The earlier routed layouts of ``gpf_sorter``, ``gpf_puppi_cone``,
+       ``gpf_had_linker`` and ``gpf_regs`` were made with the block ports on
+       the ideal edge of ``clk_i`` and are not kept. Their figures in the
+       layout notes are history and no release figure.
+   * - Gate-level test waits for the kept layouts
+     - ``make gls`` now simulates only the kept routed netlists of the seven
+       blocks and the assembly and fails, naming them, while any is missing,
+       so it fails today. Its last pass, with 60 events, was on the
+       synthesized netlists of the assembly and its blocks with the earlier
+       script. The routed netlists, with their added buffers and resized
+       cells, have not been simulated. The run sends one kind of traffic
+       (full occupancy, lane always ready) and no APB writes.
    * - Assembly only on early abstracts
-     - ``make pnr BLOCK=gpf_top`` has run only on abstracts of placed blocks
-       (``3_place`` to ``5_1_grt``, listed in ``abstracts_gpf_top.txt``), so
-       its block timing is estimated. The power grid reaches every block
+     - ``make pnr BLOCK=gpf_top`` has run only on early abstracts of the
+       earlier layouts (``3_place`` to ``5_1_grt``) and with the instance
+       ports on the bare edge of ``clk_i``, so its block timing is estimated. The power grid reaches every block
        (only M7 crosses a block, with 78 to 190 M6 to M7 vias per net and
        block). A block instance in ``gpf_top`` must take no parameters,
        because the flow replaces the block by its timing model.
@@ -901,10 +903,6 @@ suite.
    * - Register-file macros in one view
      - The macros have one typical timing view, read at both corners (design
        review L4).
-   * - Run time of the sorter and cone layouts
-     - Their synthesis step log was cut short by a rerun that was stopped, so
-       ``make pnr`` reports their run time and memory as unknown. Their
-       netlists and later results are from the first run.
    * - Inputs of the layout digest
      - The digest of a kept layout (``scripts/layout_digest.sh``) covers the
        block's RTL as synthesis reads it, ``config.mk``, ``constraints.sdc``,

@@ -58,7 +58,7 @@ known issues in [doc/verification.rst](doc/verification.rst). Software includes
 ## Measured results
 
 Every feature of the requirements is built and tested at the top level.
-Release 1.0 waits for the routed layout of three blocks and of the assembly,
+Release 1.0 waits for the routed layout of four blocks and of the assembly,
 and is not declared yet. These targets are missed today:
 
 - The ten minutes aimed at for lint, test and elaboration are missed, because
@@ -88,23 +88,24 @@ and is not declared yet. These targets are missed today:
 | Track claim, register commit, link receiver | proved at small sizes | full proofs (track claim at 4 objects and 8 tracks with k-induction depth 17, commit token at depth 3, receiver at every link size at depth 4), with reachability covers | `make formal` |
 | Lint of the simulation and synthesis builds | Verilator `-Wall` and slang clean, every waiver with a reason | clean on both builds, two waivers with reasons | `make lint` |
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
-| Gate-level netlist | one top-level test passes, every control output known after reset from X | both tests pass on the synthesized netlists of the assembly and its blocks, bit-exact with the model (60 events, 3,601 cycles, 23 min in Icarus) | `make gls` |
+| Gate-level netlist | one top-level test passes, every control output known after reset from X | not run on routed netlists: `make gls` now takes only the kept routed netlists and fails until all seven blocks and the assembly are kept; both tests passed earlier on the synthesized netlists, bit-exact with the model (60 events, 3,601 cycles) | `make gls` |
 | CI run time | about 30 minutes, about 10 for lint, test and elaboration | 19 min with `JOBS=4` on eight cores (coverage 11 min 40 s), 29 min with `JOBS=2` beside running layouts; not timed on two cores | `.ci/run` (`make lint coverage elab mutants formal`) |
 | Line and branch coverage | 90% per unit, 95% for the instance | 100% line in every unit, 100% branch except the PUPPI cone at 97.2% (one unreachable arm), instance 100% line and 99.8% branch | `make coverage` |
 | Functional cover points | every point reached | 81 of 81 | `make coverage` |
-| Setup slack at the slow corner (WC), 320 MHz, after routing | at least 0 | routed blocks: `gpf_sorter` +398.9 ps, `gpf_puppi_cone` +379.3 ps, `gpf_had_linker` +337.5 ps, `gpf_regs` +255.1 ps; the other three blocks and the assembly are not routed yet; +1,077.7 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
-| Hold slack at the fast corner (BC), after routing | at least 0 | routed blocks: `gpf_sorter` +31.5 ps, `gpf_puppi_cone` +22.0 ps, `gpf_had_linker` +24.0 ps, `gpf_regs` +33.4 ps; the other three blocks and the assembly are not routed yet; +1.3 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
-| Cells, area and DRC after routing | every block under about 40,000 cells, no DRC | `gpf_sorter` 20,224 cells, 2,887 um2, 0 DRC; `gpf_puppi_cone` 35,187 cells, 4,560 um2, 0 DRC; `gpf_had_linker` 27,879 cells, 3,387 um2, 0 DRC; `gpf_regs` 19,319 cells, 2,442 um2, 0 DRC | `make pnr BLOCK=<block>` |
+| Setup slack at the slow corner (WC), 320 MHz, after routing | at least 0 | kept blocks: `gpf_em_linker` +398.7 ps, `gpf_regionizer` +276.0 ps, `gpf_regs` +277.6 ps; the other four blocks and the assembly have no routed layout with the current SDC; +1,077.7 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
+| Hold slack at the fast corner (BC), after routing | at least 0 | kept blocks: `gpf_em_linker` +21.8 ps, `gpf_regionizer` +21.2 ps, `gpf_regs` +36.2 ps; the others as above; +1.3 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
+| Cells, area and DRC after routing | every block under about 40,000 cells, no DRC | `gpf_em_linker` 27,869 cells, 3,519 um2; `gpf_regionizer` 25,346 cells, 4,511 um2; `gpf_regs` 18,853 cells, 2,409 um2; 0 DRC in each | `make pnr BLOCK=<block>` |
 | Cells per unit | about 30,000 (plan budget) | at most 26,639 (arbiter), except each PUPPI cone slice at 35,065 to 35,318 | `make synth` |
 
 `make synth` times the synthesized netlist with an ideal clock and no wire
-load, so the slacks show the logic depth only. They come from a run before
-the block port budgets of the current SDC and have not been measured again.
-The instance is laid out block by block (`make pnr BLOCK=<name>`, described
-in [syn/README.rst](syn/README.rst)). Four blocks are routed so far, all made
-with the earlier SDC and signed off with the current one. The other blocks and
-the assembly are in the known issues. The gate-level test (`make gls`) has
-passed once, on the synthesized netlists of the assembly and its blocks.
+load, so the slacks show the logic depth only. The instance is laid out block
+by block (`make pnr BLOCK=<name>`, described in
+[syn/README.rst](syn/README.rst)), and a signed-off block is kept in
+`syn/blocks/<block>` with a digest of the sources it was made from. Three
+blocks are kept, laid out from revision a552bbf and timed again at the
+revision their MANIFEST names. Their figures are printed again from the kept
+files by `scripts/pnr_report.py syn/blocks/<block> <block>`. The other blocks
+and the assembly are in the known issues.
 
 The last synthesis run (`make synth` at revision 719be17, with the current SDC) gave 309,260 cells for the instance, with +1,077.7 ps of setup slack at WC and +1.3 ps of hold slack at BC on an ideal clock:
 
@@ -144,8 +145,8 @@ make lint coverage elab mutants formal
 | `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs its test, or proves it equivalent with eqy |
 | `make formal` | SymbiYosys proofs of the sorter, the framer, the track claim, the register commit and the link receiver |
 | `make synth` | OpenROAD flow synthesis on ASAP7 at 320 MHz, cells per unit and slack at both corners (outside CI) |
-| `make pnr BLOCK=<name>` | Places and routes one block, or the assembly `gpf_top` from the blocks' abstracts, and reads its routed figures at both corners (outside CI) |
-| `make gls` | Stream test and reset check on the synthesized netlists of the assembly and its blocks in Icarus (outside CI) |
+| `make pnr BLOCK=<name>` | Places and routes one block and keeps it in `syn/blocks`, or lays out the assembly `gpf_top` from the kept abstracts, and reads its routed figures at both corners (outside CI) |
+| `make gls` | Stream test and reset check on the kept routed netlists of the assembly and its blocks in Icarus (outside CI) |
 
 CI runs the suite once, on the coverage models, so `make coverage` stands in
 for `make test` there and fails on any failed test. `.ci/run` installs make
