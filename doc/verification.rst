@@ -628,7 +628,7 @@ file.
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` (226 tests passed) gave the figures below.
+The last run of ``make coverage`` (298 tests passed) gave the figures below.
 A line point is a Verilator block, so the counts are blocks, not source lines.
 
 .. list-table::
@@ -679,11 +679,10 @@ We know of these limits of the measurement:
 - The rule finds checker code by its text. Checker logic written outside the
   macros, the assertion statements and the ``SYNTHESIS`` and ``FORMAL`` regions
   counts as RTL.
-- The last run took 1,398 s of wall time with two pytest workers on a shared
-  machine under a load average of about 20 (``JOBS=2 make coverage``), and
-  ``puppi_accuracy`` alone took 539 s of it. Earlier runs took 1,543 s with
-  three workers (``JOBS=3``) and 1,572 s with two workers pinned to two
-  cores, with about 750 s for ``puppi_accuracy``.
+- The last run took 1,096 s of wall time with two pytest workers
+  (``JOBS=2 .ci/run`` on a clean clone, beside two running layouts). An
+  earlier run took 1,398 s with two workers under a load average of about
+  20, with 539 s for ``puppi_accuracy`` alone.
 
 Planned work
 ------------
