@@ -687,8 +687,8 @@ We know of these limits of the measurement:
 Planned work
 ------------
 
-- Placement and routing of ``gpf_pf_arbiter``, ``gpf_sorter``,
-  ``gpf_had_linker`` and ``gpf_puppi_cone``, then of the assembly on the kept
+- Placement and routing of ``gpf_sorter``, ``gpf_had_linker`` and
+  ``gpf_puppi_cone``, then of the assembly on the kept
   abstracts (``make pnr``, see the layout notes in ``syn/``).
 - The gate-level stream test on the kept routed netlists (``make gls``).
 
@@ -829,12 +829,11 @@ suite.
        +16.3 ps, on an input port that drives a macro's write data (``make
        synth TOP=<unit>``). The real figure comes with the clock tree.
    * - Layout not finished
-     - ``gpf_em_linker``, ``gpf_regionizer`` and ``gpf_regs`` are routed
-       with the current SDC, meet every check at both corners and are kept
-       in ``syn/blocks`` (``make pnr``). ``gpf_pf_arbiter`` was in detailed
-       route when the work stopped, and ``gpf_sorter``, ``gpf_had_linker``
-       and ``gpf_puppi_cone`` were stopped before detailed route, so these
-       four have no kept layout. The assembly cannot start until all seven
+     - ``gpf_em_linker``, ``gpf_pf_arbiter``, ``gpf_regionizer`` and
+       ``gpf_regs`` are routed with the current SDC, meet every check at
+       both corners and are kept in ``syn/blocks`` (``make pnr``).
+       ``gpf_sorter``, ``gpf_had_linker`` and ``gpf_puppi_cone`` were stopped
+       before detailed route for time, so these three have no kept layout. The assembly cannot start until all seven
        are kept, so the instance has no routed figures.
    * - Blocks built with the earlier SDC
      - The earlier routed layouts of ``gpf_sorter``, ``gpf_puppi_cone``,

@@ -58,7 +58,7 @@ known issues in [doc/verification.rst](doc/verification.rst). Software includes
 ## Measured results
 
 Every feature of the requirements is built and tested at the top level.
-Release 1.0 waits for the routed layout of four blocks and of the assembly,
+Release 1.0 waits for the routed layout of three blocks and of the assembly,
 and is not declared yet. These targets are missed today:
 
 - The ten minutes aimed at for lint, test and elaboration are missed, because
@@ -92,16 +92,16 @@ and is not declared yet. These targets are missed today:
 | CI run time | about 30 minutes, about 10 for lint, test and elaboration | 19 min with `JOBS=4` on eight cores (coverage 11 min 40 s), 29 min with `JOBS=2` beside running layouts; not timed on two cores | `.ci/run` (`make lint coverage elab mutants formal`) |
 | Line and branch coverage | 90% per unit, 95% for the instance | 100% line in every unit, 100% branch except the PUPPI cone at 97.2% (one unreachable arm), instance 100% line and 99.8% branch | `make coverage` |
 | Functional cover points | every point reached | 81 of 81 | `make coverage` |
-| Setup slack at the slow corner (WC), 320 MHz, after routing | at least 0 | kept blocks: `gpf_em_linker` +398.7 ps, `gpf_regionizer` +276.0 ps, `gpf_regs` +277.6 ps; the other four blocks and the assembly have no routed layout with the current SDC; +1,077.7 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
-| Hold slack at the fast corner (BC), after routing | at least 0 | kept blocks: `gpf_em_linker` +21.8 ps, `gpf_regionizer` +21.2 ps, `gpf_regs` +36.2 ps; the others as above; +1.3 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
-| Cells, area and DRC after routing | every block under about 40,000 cells, no DRC | `gpf_em_linker` 27,869 cells, 3,519 um2; `gpf_regionizer` 25,346 cells, 4,511 um2; `gpf_regs` 18,853 cells, 2,409 um2; 0 DRC in each | `make pnr BLOCK=<block>` |
+| Setup slack at the slow corner (WC), 320 MHz, after routing | at least 0 | kept blocks: `gpf_em_linker` +398.7 ps, `gpf_pf_arbiter` +295.1 ps, `gpf_regionizer` +276.0 ps, `gpf_regs` +277.6 ps; the other three blocks and the assembly have no routed layout with the current SDC; +1,077.7 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
+| Hold slack at the fast corner (BC), after routing | at least 0 | kept blocks: `gpf_em_linker` +21.8 ps, `gpf_pf_arbiter` +19.2 ps, `gpf_regionizer` +21.2 ps, `gpf_regs` +36.2 ps; the others as above; +1.3 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
+| Cells, area and DRC after routing | every block under about 40,000 cells, no DRC | `gpf_em_linker` 27,869 cells, 3,519 um2; `gpf_pf_arbiter` 32,808 cells, 4,979 um2; `gpf_regionizer` 25,346 cells, 4,511 um2; `gpf_regs` 18,853 cells, 2,409 um2; 0 DRC in each | `make pnr BLOCK=<block>` |
 | Cells per unit | about 30,000 (plan budget) | at most 26,639 (arbiter), except each PUPPI cone slice at 35,065 to 35,318 | `make synth` |
 
 `make synth` times the synthesized netlist with an ideal clock and no wire
 load, so the slacks show the logic depth only. The instance is laid out block
 by block (`make pnr BLOCK=<name>`, described in
 [syn/README.rst](syn/README.rst)), and a signed-off block is kept in
-`syn/blocks/<block>` with a digest of the sources it was made from. Three
+`syn/blocks/<block>` with a digest of the sources it was made from. Four
 blocks are kept, laid out from revision a552bbf and timed again at the
 revision their MANIFEST names. Their figures are printed again from the kept
 files by `scripts/pnr_report.py syn/blocks/<block> <block>`. The other blocks
