@@ -740,11 +740,13 @@ suite.
        subtraction tests ``pt >= pt_em`` in place of ``pt > pt_em``, and both
        branches give 0 at equality.
    * - CI run time
-     - ``.ci/run`` took 19 minutes with ``JOBS=4`` on eight cores and 29
-       minutes with ``JOBS=2`` beside running layouts, and has not been timed
-       on a two-core machine. ``make coverage`` alone took 11 min 40 s with
-       four workers, so the suite misses the ten minutes aimed at for lint,
-       test and elaboration. ``puppi_accuracy``
+     - The last ``.ci/run``, on a clean clone with an empty HOME and
+       ``JOBS=2``, took 34 minutes on eight cores beside running layouts
+       (coverage 18 min 30 s, mutants 10 min, formal 4 min 30 s). An earlier
+       run took 19 minutes with ``JOBS=4``. It has not been timed on a
+       two-core machine. ``make coverage`` alone took 11 min 40 s with four
+       workers, so the suite misses the ten minutes aimed at for lint, test
+       and elaboration. ``puppi_accuracy``
        and the five ``puppi_range_*`` runs take about 19 minutes of worker
        time.
    * - Accuracy at a small RMS

@@ -62,10 +62,11 @@ Release 1.0 waits for the routed layout of three blocks and of the assembly,
 and is not declared yet. These targets are missed today:
 
 - The ten minutes aimed at for lint, test and elaboration are missed, because
-  `make coverage`, which stands in for `make test`, alone took 11 min 40 s
-  with four workers. The whole CI run took 19 minutes with four workers on
-  eight cores and 29 minutes with two workers on a loaded machine, against
-  the half hour aimed at. It has not been timed on a two-core machine.
+  `make coverage`, which stands in for `make test`, took 18 min 30 s with
+  two workers beside running layouts (11 min 40 s with four earlier). The
+  whole CI run took 34 minutes with two workers on that loaded machine,
+  against the half hour aimed at, and 19 minutes with four workers earlier.
+  It has not been timed on a two-core machine.
 - The receiver proof checks the header view and the object data only in its
   harness, so these two properties have no concurrent assertion in
   simulation.
@@ -89,7 +90,7 @@ and is not declared yet. These targets are missed today:
 | Lint of the simulation and synthesis builds | Verilator `-Wall` and slang clean, every waiver with a reason | clean on both builds, two waivers with reasons | `make lint` |
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
 | Gate-level netlist | one top-level test passes, every control output known after reset from X | not run on routed netlists: `make gls` now takes only the kept routed netlists and fails until all seven blocks and the assembly are kept; both tests passed earlier on the synthesized netlists, bit-exact with the model (60 events, 3,601 cycles) | `make gls` |
-| CI run time | about 30 minutes, about 10 for lint, test and elaboration | 19 min with `JOBS=4` on eight cores (coverage 11 min 40 s), 29 min with `JOBS=2` beside running layouts; not timed on two cores | `.ci/run` (`make lint coverage elab mutants formal`) |
+| CI run time | about 30 minutes, about 10 for lint, test and elaboration | 34 min with `JOBS=2` on a clean clone with an empty HOME, on eight cores beside running layouts (coverage 18 min 30 s, mutants 10 min, formal 4 min 30 s); earlier 19 min with `JOBS=4`; not timed on a two-core machine | `.ci/run` (`make lint coverage elab mutants formal`) |
 | Line and branch coverage | 90% per unit, 95% for the instance | 100% line in every unit, 100% branch except the PUPPI cone at 97.2% (one unreachable arm), instance 100% line and 99.8% branch | `make coverage` |
 | Functional cover points | every point reached | 81 of 81 | `make coverage` |
 | Setup slack at the slow corner (WC), 320 MHz, after routing | at least 0 | kept blocks: `gpf_em_linker` +398.7 ps, `gpf_pf_arbiter` +295.1 ps, `gpf_regionizer` +276.0 ps, `gpf_regs` +277.6 ps; the other three blocks and the assembly have no routed layout with the current SDC; +1,077.7 ps on the synthesized instance with an ideal clock | `make pnr BLOCK=<block>`, `make synth` |
