@@ -102,10 +102,12 @@ keep_file() {
   mkdir -p "$(dirname "$staging/$to")"
   text=$staging/.text
   if grep -qI . "$from"; then
-    GPF_WORK=$work GPF_REPO=$PWD GPF_TREE=${GPF_SOURCE_TREE:-$PWD} GPF_FLOW=${FLOW_HOME%/} perl -pe '
+    GPF_WORK=$work GPF_REPO=$PWD GPF_TREE=${GPF_SOURCE_TREE:-$PWD} \
+      GPF_RUN_TREE=${GPF_LAYOUT_TREE:-${GPF_SOURCE_TREE:-$PWD}} GPF_FLOW=${FLOW_HOME%/} perl -pe '
       s/\Q$ENV{GPF_WORK}\E/<work>/g;
       s/\Q$ENV{GPF_REPO}\E/<repo>/g;
       s/\Q$ENV{GPF_TREE}\E/<repo>/g;
+      s/\Q$ENV{GPF_RUN_TREE}\E/<repo>/g;
       s/\Q$ENV{GPF_FLOW}\E/\$FLOW_HOME/g;
     ' "$from" >"$text"
   else
