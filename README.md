@@ -103,8 +103,8 @@ load, so the slacks show the logic depth only. The instance is laid out block
 by block (`make pnr BLOCK=<name>`, described in
 [syn/README.rst](syn/README.rst)), and a signed-off block is kept in
 `syn/blocks/<block>` with a digest of the sources it was made from. Four
-blocks are kept, laid out from revision a552bbf and timed again at the
-revision their MANIFEST names. Their figures are printed again from the kept
+blocks are kept, laid out from revision a552bbf, and timed again and packed
+at the revision their MANIFEST names (1df12f9). Their figures are printed again from the kept
 files by `scripts/pnr_report.py syn/blocks/<block> <block>`. The other blocks
 and the assembly are in the known issues.
 
