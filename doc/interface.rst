@@ -3,7 +3,9 @@ Giulianova-PFC interface specification
 
 One instance of the correlator takes one detector region every 48 cycles of a
 320 MHz clock on four 64-bit AXI4-Stream links, builds particle-flow candidates
-from it and emits one 48-word frame per region on one 64-bit AXI4-Stream lane.
+from it and emits one 48-word frame per region on a 64-bit AXI4-Stream lane.
+A second lane of the same kind carries a frame of the region's PUPPI
+candidates for a jet finder.
 This document states what is seen at the ports and registers. It is the
 reference for the transaction model and the tests. Where the RTL and this
 document disagree, this document decides which one is fixed.
@@ -18,7 +20,7 @@ integrator bridges the link and control clocks into it.
 ``rst_ni`` is asynchronous and active low. The integrator deasserts it
 synchronously to ``clk_i``. While it is low:
 
-- every link ``tready`` is low, the output ``tvalid`` is low and ``pready_o`` is low,
+- every link ``tready`` is low, both output ``tvalid`` are low and ``pready_o`` is low,
   so no port accepts a transfer while the logic behind it is in reset,
 - the cadence timer is hunting, every register returns to its reset value and
   every counter is zero,
@@ -80,6 +82,14 @@ Ports
      - out, in, out
      - 1 each
      - Output handshake, ``tlast`` on the trailer word
+   * - ``pup_tdata_o``
+     - out
+     - 64
+     - PUPPI frame word
+   * - ``pup_tvalid_o``, ``pup_tready_i``, ``pup_tlast_o``
+     - out, in, out
+     - 1 each
+     - PUPPI lane handshake, ``tlast`` on the trailer word
    * - ``paddr_i``
      - in
      - 12
@@ -132,7 +142,7 @@ edge, and the integrator's logic and wires must meet them.
      - Input held until
      - Output valid by
      - Output held until
-   * - Links, output lane, ``pready_o``, ``rst_ni``
+   * - Links, both output lanes, ``pready_o``, ``rst_ni``
      - 625
      - 62
      - 1,250
@@ -689,6 +699,79 @@ drop counts in ``FRAMES_DROPPED`` and sets the dropped flag of the next frame
 written. Each cycle of backpressure delays later words by one cycle, and the
 delay is recovered only by a drop.
 
+PUPPI candidate stream
+----------------------
+
+The PUPPI lane carries, for every started event, one frame of the event's
+candidates that pass the PUPPI selection. It runs on the same schedule as the
+main lane and shares nothing with it but the event. Its own settings and
+counters are listed in the register map with the prefix ``PUP_``.
+
+Selection. A built candidate enters the PUPPI stream when all of these hold:
+
+- its output pt is not 0,
+- its output pt is at or above its class threshold for this stream
+  (``PUP_THR_*``, the classes of the particle id table),
+- it is a charged candidate from the PV, or a neutral candidate whose weight
+  (0 to 256, before the type field limits it to 255) is at or above
+  ``pup_weight_threshold``.
+
+Charged candidates not from the PV never enter the stream, whatever
+``chs_enable`` says. The main selection (zero suppression above) and the PUPPI
+selection are independent, so a candidate can be in both streams, in one of
+them or in neither. A built candidate that does not enter the stream counts
+as suppressed for this stream.
+
+The candidate word is exactly the word of the main lane for the same
+candidate. The survivors are ordered by the key of the main lane (output pt,
+then id, then input index), the first 46 are emitted and the rest are
+truncated. For every event: built = emitted + truncated + suppressed, with
+this stream's own emitted, truncated and suppressed counts.
+
+Frame. The frame has the layout of the main frame: 48 words, header, 46 slots
+with idle words after the emitted candidates, and the trailer with the CRC-32
+over the same 380 bytes. These fields differ from the main frame of the same
+event:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - PUPPI frame
+   * - Header
+     - 30:24
+     - Emitted count of this stream
+   * - Header
+     - 53
+     - Dropped: one or more PUPPI frames were dropped since the previous PUPPI
+       frame
+   * - Header
+     - 63:56
+     - Tag 0xC3
+   * - Trailer
+     - 7:0
+     - Suppressed count of this stream
+   * - Trailer
+     - 15:8
+     - Truncated count of this stream
+   * - Trailer
+     - 31:24
+     - Tag 0x3C
+
+The crossing number, built count, link flags and vertex-missing flag are those
+of the main frame of the event.
+
+Lane. ``pup_tdata_o``, ``pup_tvalid_o``, ``pup_tready_i`` and ``pup_tlast_o``
+follow the rules of the main lane. With both lanes ready, both headers of the
+event whose phase 0 is at cycle ``P`` are on their lanes at cycle ``P + 256``.
+The PUPPI lane has its own output buffer of 96 words and makes its own
+decision at cycle ``P + 253`` by the rule of the main lane, from its own words
+written and transferred. A drop of a PUPPI frame counts in
+``PUP_FRAMES_DROPPED`` and sets the dropped flag of the next PUPPI frame
+written. Backpressure on one lane never delays, drops or changes anything on
+the other.
+
 Registers
 ---------
 
@@ -703,6 +786,9 @@ when:
 - the address is not mapped (reads return zero),
 - a read-only register is written,
 - a configuration register or ``COMMIT`` is written while ``COMMIT_BUSY`` is 1.
+
+Configuration registers are the S registers of the map, those of the PUPPI
+stream included.
 
 Every such access counts in ``APB_ERRORS``.
 
@@ -724,7 +810,8 @@ When an event is in flight in cycle ``C``, which includes an event whose phase
   later one run with the new values, end to end and on every link.
 - ``COMMIT_PENDING`` clears when the token is taken. ``COMMIT_BUSY`` clears
   after the frame decision of the token's event, written or dropped, and reads
-  0 from cycle ``P + 255``, where ``P`` is that event's phase 0.
+  0 from cycle ``P + 255``, where ``P`` is that event's phase 0. Both lanes
+  decide in the same cycle, and a drop on either lane leaves this unchanged.
 
 When no event is in flight in cycle ``C``, the commit applies at once:
 
@@ -766,7 +853,10 @@ Counters are 32 bits, read-only and saturate at 0xFFFFFFFF. Writing 1 to
 ``CTRL.CNT_CLEAR`` clears all of them together. A counter that counts in the
 same cycle as the clear holds that cycle's increment afterwards, so no
 occurrence is lost. Per-event counters (candidate counts, ``FRAMES``,
-``FRAMES_DROPPED``) count when the event's frame is written or dropped.
+``FRAMES_DROPPED``) count when the event's frame is written or dropped. The
+``PUP_`` counters count when the event's PUPPI frame is written or dropped,
+which is in the same cycle, and ``CNT_CLEAR`` clears them with the others by
+the same rule.
 Per-link counters count as their beats are received.
 
 Register map
@@ -789,7 +879,7 @@ Configuration registers are marked S (shadow).
    * - 0x004
      - ``VERSION``
      - RO
-     - 31:0 0x00010000
+     - 31:0 0x00010100
    * - 0x008
      - ``CTRL``
      - RW
@@ -890,6 +980,30 @@ Configuration registers are marked S (shadow).
      - ``PUPPI_RMS[b]``
      - S
      - 15:0 unsigned, 1/256 units, 512, b = 0 to 3
+   * - 0x0B0
+     - ``PUP_SUPPRESS``
+     - S
+     - 24:16 ``pup_weight_threshold``, 16
+   * - 0x0B4
+     - ``PUP_THR_HADRON``
+     - S
+     - 13:0 output pt threshold of the PUPPI stream, 4
+   * - 0x0B8
+     - ``PUP_THR_ELECTRON``
+     - S
+     - 13:0, 4
+   * - 0x0BC
+     - ``PUP_THR_MUON``
+     - S
+     - 13:0, 4
+   * - 0x0C0
+     - ``PUP_THR_NEUTRAL``
+     - S
+     - 13:0, 4
+   * - 0x0C4
+     - ``PUP_THR_PHOTON``
+     - S
+     - 13:0, 4
    * - 0x100 + 4i
      - ``HAD_RES[i]``
      - S
@@ -981,6 +1095,21 @@ Event counters, at ``0x300`` plus:
    * - 0x24
      - ``CAND_EMITTED``
      - sum of emitted counts
+   * - 0x28
+     - ``PUP_FRAMES``
+     - PUPPI frames written to their output buffer
+   * - 0x2C
+     - ``PUP_FRAMES_DROPPED``
+     - PUPPI frames dropped
+   * - 0x30
+     - ``PUP_CAND_EMITTED``
+     - sum of the PUPPI stream's emitted counts
+   * - 0x34
+     - ``PUP_CAND_TRUNCATED``
+     - sum of the PUPPI stream's truncated counts
+   * - 0x38
+     - ``PUP_CAND_SUPPRESSED``
+     - sum of the PUPPI stream's suppressed counts
 
 Where requests meet
 -------------------
@@ -1013,3 +1142,12 @@ Where requests meet
      - Those events finish and send their frames
    * - Frame decision with exactly 48 words waiting
      - The frame is written
+   * - Frame decisions of both lanes for one event
+     - In the same cycle, each from its own buffer. Each lane's counters
+       count its own outcome
+   * - Counter clear and the increments of both lanes' decisions
+     - Every counter holds its increment
+   * - Commit token in an event whose PUPPI frame is dropped
+     - ``COMMIT_BUSY`` clears as for a written frame
+   * - Backpressure on one lane
+     - The other lane's frames, latency and drops are unchanged

@@ -89,6 +89,8 @@ package gpf_pkg;
   localparam int signed LocalMax = 511;
   localparam logic [7:0] HeaderTag = 8'hA5;
   localparam logic [7:0] TrailerTag = 8'h5A;
+  localparam logic [7:0] PupHeaderTag = 8'hC3;  // PUPPI candidate lane
+  localparam logic [7:0] PupTrailerTag = 8'h3C;
 
   // PARTICLE IDS
   typedef enum logic [IdW-1:0] {
@@ -388,6 +390,19 @@ package gpf_pkg;
       cfg.median[b] = 16'd1024;
       cfg.rms[b]    = 16'd512;
     end
+    return cfg;
+  endfunction
+
+  // PUPPI stream selection, switched with the commit token at the packer
+  typedef struct packed {
+    logic [WeightW-1:0]                weight_threshold;
+    logic [NumClasses-1:0][OutPtW-1:0] pt_threshold;
+  } pup_cfg_t;
+
+  function automatic pup_cfg_t pup_cfg_default();
+    pup_cfg_t cfg;
+    cfg.weight_threshold = 9'd16;
+    for (int c = 0; c < NumClasses; c++) cfg.pt_threshold[c] = 14'd4;
     return cfg;
   endfunction
 
