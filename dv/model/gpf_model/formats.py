@@ -18,6 +18,8 @@ SLOTS = 46
 OUTPUT_BUFFER_WORDS = 96
 HEADER_TAG = 0xA5
 TRAILER_TAG = 0x5A
+PUP_HEADER_TAG = 0xC3
+PUP_TRAILER_TAG = 0x3C
 
 LINKS = ("TRK", "HAD", "EM", "MU")
 TRK, HAD, EM, MU = range(4)
@@ -34,6 +36,7 @@ ID_NEUTRAL, ID_PHOTON, ID_HMINUS, ID_HPLUS = 0, 1, 2, 3
 ID_EMINUS, ID_EPLUS, ID_MUMINUS, ID_MUPLUS = 4, 5, 6, 7
 THRESHOLD_CLASS = {0: "thr_neutral", 1: "thr_photon", 2: "thr_hadron", 3: "thr_hadron",
                    4: "thr_electron", 5: "thr_electron", 6: "thr_muon", 7: "thr_muon"}
+PUP_THRESHOLD_CLASS = {pid: f"pup_{name}" for pid, name in THRESHOLD_CLASS.items()}
 
 
 def bx_advance(bx):
@@ -219,10 +222,10 @@ class FrameTrailer:
     crc: int
 
 
-def pack_frame_header(header):
+def pack_frame_header(header, tag=HEADER_TAG):
     word = (put_field(header.bx, 0, 12, "bx") | put_field(header.built, 16, 7, "built")
             | put_field(header.emitted, 24, 7, "emitted") | put_field(header.vtx_missing, 52, 1, "vtx_missing")
-            | put_field(header.dropped, 53, 1, "dropped") | (HEADER_TAG << 56))
+            | put_field(header.dropped, 53, 1, "dropped") | put_field(tag, 56, 8, "tag"))
     for link, bits in enumerate(header.flags):
         for position, bit in enumerate(bits):
             word |= put_field(bit, 32 + 5 * link + position, 1, FLAG_NAMES[position])
@@ -236,14 +239,14 @@ def unpack_frame_header(word):
                        flags=flags, vtx_missing=get_field(word, 52, 1), dropped=get_field(word, 53, 1))
 
 
-def frame_header_tag_ok(word):
-    return get_field(word, 56, 8) == HEADER_TAG and get_field(word, 12, 4) == 0 and get_field(word, 23, 1) == 0 \
+def frame_header_tag_ok(word, tag=HEADER_TAG):
+    return get_field(word, 56, 8) == tag and get_field(word, 12, 4) == 0 and get_field(word, 23, 1) == 0 \
         and get_field(word, 31, 1) == 0 and get_field(word, 54, 2) == 0
 
 
-def pack_frame_trailer(trailer):
+def pack_frame_trailer(trailer, tag=TRAILER_TAG):
     return (put_field(trailer.suppressed, 0, 8, "suppressed") | put_field(trailer.truncated, 8, 8, "truncated")
-            | (TRAILER_TAG << 24) | put_field(trailer.crc, 32, 32, "crc"))
+            | put_field(tag, 24, 8, "tag") | put_field(trailer.crc, 32, 32, "crc"))
 
 
 def unpack_frame_trailer(word):

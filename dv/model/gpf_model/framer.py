@@ -2,8 +2,8 @@ import bisect
 import struct
 import zlib
 
-from .formats import (FLAG_NAMES, FRAME_WORDS, SLOTS, FrameHeader, FrameTrailer, pack_frame_header,
-                      pack_frame_trailer)
+from .formats import (FLAG_NAMES, FRAME_WORDS, HEADER_TAG, SLOTS, TRAILER_TAG, FrameHeader, FrameTrailer,
+                      pack_frame_header, pack_frame_trailer)
 
 
 def frame_crc(words):
@@ -12,12 +12,13 @@ def frame_crc(words):
     return zlib.crc32(data + struct.pack("<I", words[FRAME_WORDS - 1] & 0xFFFFFFFF))
 
 
-def build_frame(bx, built, emitted_words, suppressed, truncated, link_flags, vtx_missing, dropped):
+def build_frame(bx, built, emitted_words, suppressed, truncated, link_flags, vtx_missing, dropped,
+                header_tag=HEADER_TAG, trailer_tag=TRAILER_TAG):
     flags = tuple(tuple(int(link_flags[link][name]) for name in FLAG_NAMES) for link in range(4))
     header = pack_frame_header(FrameHeader(bx=bx, built=built, emitted=len(emitted_words), flags=flags,
-                                           vtx_missing=int(vtx_missing), dropped=int(dropped)))
+                                           vtx_missing=int(vtx_missing), dropped=int(dropped)), header_tag)
     slots = list(emitted_words) + [0] * (SLOTS - len(emitted_words))
-    words = [header] + slots + [pack_frame_trailer(FrameTrailer(suppressed, truncated, 0))]
+    words = [header] + slots + [pack_frame_trailer(FrameTrailer(suppressed, truncated, 0), trailer_tag)]
     words[-1] |= frame_crc(words) << 32
     return words
 

@@ -2,10 +2,11 @@ from dataclasses import dataclass, field
 
 from .cadence import run_cadence
 from .candidates import charged_candidates, neutral_candidates, neutral_seeds, pv_flags, subtract
-from .formats import CLOSE_PHASE, DECISION_PHASE, EM, HAD, HEADER_PHASE, LINKS, MU, UNPACKERS, unpack_vertex
+from .formats import (CLOSE_PHASE, DECISION_PHASE, EM, HAD, HEADER_PHASE, LINKS, MU, PUP_HEADER_TAG, PUP_TRAILER_TAG,
+                      UNPACKERS, unpack_vertex)
 from .framer import OutputBuffer, build_frame
 from .linking import link_objects
-from .packer import pack
+from .packer import pack, pack_puppi
 from .receiver import run_link
 from .region import store
 from .regs import (BY_NAME, COUNTER_NAMES, FLAG_COUNTERS, CounterBank, Timeline, config_for, decode,
@@ -19,15 +20,31 @@ STATE_SLACK = 8           # LOCKED, EXPECTED_BX, LOCK_LOST, EVENTS and COMMIT_PE
 
 @dataclass
 class Trace:
+    """What the ports showed between two resets.
+
+    beats holds one list per link of (cycle, data, last, user) transfers, apb
+    the accesses as (cycle, write, address, data, strobes). out_transfers and
+    pup_transfers are the cycles of the words accepted on the main and the
+    PUPPI lane, or None for a lane that was always ready.
+    """
+
     ready_cycle: int
     beats: list
     end_cycle: int
     apb: list = field(default_factory=list)
     out_transfers: list | None = None
+    pup_transfers: list | None = None
 
 
 @dataclass
 class Event:
+    """One started event whose frame decision falls in the trace.
+
+    The plain fields describe the main lane. The pup_ fields are the PUPPI
+    stream of the same event: its counts, the emitted words in order, whether
+    its PUPPI frame was dropped, and the 48 frame words (None when dropped).
+    """
+
     phase0: int
     bx: int
     config: dict
@@ -51,6 +68,12 @@ class Event:
     track_sums: list = field(default_factory=list)   # per hadronic cluster slot
     remainders: dict = field(default_factory=dict)   # HAD and EM, per cluster slot
     neutrals: list = field(default_factory=list)     # one record per neutral built
+    pup_suppressed: int = 0
+    pup_truncated: int = 0
+    pup_emitted: int = 0
+    pup_dropped: bool = False
+    pup_words: list | None = None
+    pup_emitted_words: list = field(default_factory=list)
 
     @property
     def header_cycle(self):
@@ -63,6 +86,8 @@ class Event:
 
 @dataclass
 class Result:
+    """frames and pup_frames hold the written frames of each lane in lane order."""
+
     events: list
     frames: list
     counters: dict
@@ -73,6 +98,7 @@ class Result:
     started: int = 0
     commit_busy: Timeline | None = None              # STATUS bits on their own, for reads near a lock
     commit_pending: Timeline | None = None
+    pup_frames: list = field(default_factory=list)
 
 
 def check_trace(trace):
@@ -123,7 +149,8 @@ class Model:
 
         # EVENTS
         buffer = OutputBuffer(trace.out_transfers)
-        events, frames = [], []
+        pup_buffer = OutputBuffer(trace.pup_transfers)
+        events, frames, pup_frames = [], [], []
         for index, start in enumerate(starts):
             config = config_for(start.phase0, apb.commits)
             link_events = [link_result.events[index] for link_result in links]
@@ -138,6 +165,13 @@ class Model:
                 event.words = build_frame(event.bx, event.built, event.emitted_words, event.suppressed,
                                           event.truncated, event.flags, event.vtx_missing, dropped_flag)
                 frames.append(event.words)
+            written, dropped_flag = pup_buffer.decide(decision, event.header_cycle)
+            event.pup_dropped = not written
+            if written:
+                event.pup_words = build_frame(event.bx, event.built, event.pup_emitted_words, event.pup_suppressed,
+                                              event.pup_truncated, event.flags, event.vtx_missing, dropped_flag,
+                                              PUP_HEADER_TAG, PUP_TRAILER_TAG)
+                pup_frames.append(event.pup_words)
             self.count_event(event, counters)
             events.append(event)
 
@@ -149,7 +183,7 @@ class Model:
         unsettled = {name for name in COUNTER_NAMES if counters.read(name, end + 1) is None}
         return Result(events=events, frames=frames, counters=settled, apb_reads=reads, lock_log=cadence.lock_log,
                       apb_responses=responses, unsettled=unsettled, started=len(starts),
-                      commit_busy=apb.tracker.busy, commit_pending=apb.tracker.pending)
+                      commit_busy=apb.tracker.busy, commit_pending=apb.tracker.pending, pup_frames=pup_frames)
 
     def build_event(self, start, config, link_events, counters):
         stored = {}
@@ -192,6 +226,13 @@ class Model:
         event.truncated = truncated
         event.emitted = len(emitted_words)
         event.emitted_words = emitted_words
+
+        survivors, suppressed = pack_puppi(candidates, config)
+        emitted_words, truncated = sort_and_truncate(survivors)
+        event.pup_suppressed = suppressed
+        event.pup_truncated = truncated
+        event.pup_emitted = len(emitted_words)
+        event.pup_emitted_words = emitted_words
         return event
 
     def count_event(self, event, counters):
@@ -201,6 +242,10 @@ class Model:
         counters.add("CAND_SUPPRESSED", decision, amount=event.suppressed)
         counters.add("CAND_TRUNCATED", decision, amount=event.truncated)
         counters.add("CAND_EMITTED", decision, amount=event.emitted)
+        counters.add("PUP_FRAMES_DROPPED" if event.pup_dropped else "PUP_FRAMES", decision)
+        counters.add("PUP_CAND_EMITTED", decision, amount=event.pup_emitted)
+        counters.add("PUP_CAND_TRUNCATED", decision, amount=event.pup_truncated)
+        counters.add("PUP_CAND_SUPPRESSED", decision, amount=event.pup_suppressed)
         if event.vtx_missing:
             counters.add("VERTEX_MISSING", decision, event.phase0 + 8, decision)
 

@@ -1,4 +1,4 @@
-from .formats import (ETA_OUT_MAX, ETA_OUT_MIN, PT_OUT_MAX, THRESHOLD_CLASS, Z0_OUT_MAX, Z0_OUT_MIN,
+from .formats import (ETA_OUT_MAX, ETA_OUT_MIN, PT_OUT_MAX, PUP_THRESHOLD_CLASS, THRESHOLD_CLASS, Z0_OUT_MAX, Z0_OUT_MIN,
                       OutputCandidate, is_charged, pack_candidate)
 from .region import wrap_phi
 
@@ -33,13 +33,31 @@ def is_suppressed(candidate, fields, config):
     return candidate.weight < config["weight_threshold"]
 
 
-def pack(candidates, config):
-    """Return the survivors as (key, word) pairs and the suppressed count."""
+def in_puppi_stream(candidate, fields, config):
+    if fields.pt == 0 or fields.pt < config[PUP_THRESHOLD_CLASS[fields.pid]]:
+        return False
+    if is_charged(fields.pid):
+        return bool(candidate.pv)
+    return candidate.weight >= config["pup_weight_threshold"]
+
+
+def select(candidates, config, keep):
+    """Return the candidates that keep passes as (key, word) pairs, and the count of the others."""
     survivors, suppressed = [], 0
     for candidate in candidates:
         fields = output_fields(candidate, config)
-        if is_suppressed(candidate, fields, config):
+        if not keep(candidate, fields, config):
             suppressed += 1
             continue
         survivors.append(((-fields.pt, fields.pid, candidate.index), pack_candidate(fields)))
     return survivors, suppressed
+
+
+def pack(candidates, config):
+    """Survivors of zero suppression as (key, word) pairs, and the suppressed count."""
+    return select(candidates, config, lambda *arguments: not is_suppressed(*arguments))
+
+
+def pack_puppi(candidates, config):
+    """Candidates of the PUPPI stream as (key, word) pairs, and the count this stream suppresses."""
+    return select(candidates, config, in_puppi_stream)

@@ -46,13 +46,14 @@ def _shadow(name, offset, *fields):
 LINK_COUNTERS = ("BX_MISMATCH", "TRUNCATED", "OVERLONG", "MISSING", "FRAMING", "DISCARDED", "ACCEPTED",
                  "OUTSIDE", "OVERFLOW")
 EVENT_COUNTERS = ("EVENTS", "FRAMES", "FRAMES_DROPPED", "LOCK_LOST", "VERTEX_MISSING", "APB_ERRORS",
-                  "CAND_BUILT", "CAND_SUPPRESSED", "CAND_TRUNCATED", "CAND_EMITTED")
+                  "CAND_BUILT", "CAND_SUPPRESSED", "CAND_TRUNCATED", "CAND_EMITTED", "PUP_FRAMES",
+                  "PUP_FRAMES_DROPPED", "PUP_CAND_EMITTED", "PUP_CAND_TRUNCATED", "PUP_CAND_SUPPRESSED")
 FLAG_COUNTERS = {"bx_mismatch": "BX_MISMATCH", "truncated": "TRUNCATED", "overlong": "OVERLONG",
                  "missing": "MISSING", "framing": "FRAMING"}
 
 REGISTERS = [
     Register("ID", 0x000, "RO", (Field("id", 0, 32, 0x47504643),)),
-    Register("VERSION", 0x004, "RO", (Field("version", 0, 32, 0x00010000),)),
+    Register("VERSION", 0x004, "RO", (Field("version", 0, 32, 0x00010100),)),
     Register("CTRL", 0x008, "RW", (Field("cnt_clear", 0, 1, 0),)),
     Register("COMMIT", 0x00C, "RW", (Field("commit", 0, 1, 0),)),
     Register("STATUS", 0x010, "RO", (Field("locked", 0, 1, 0), Field("commit_busy", 1, 1, 0),
@@ -81,6 +82,14 @@ REGISTERS = [
 REGISTERS += [_shadow(f"PUPPI_MEDIAN{b}", 0x090 + 4 * b, Field(f"puppi_median{b}", 0, 16, 1024, True))
               for b in range(4)]
 REGISTERS += [_shadow(f"PUPPI_RMS{b}", 0x0A0 + 4 * b, Field(f"puppi_rms{b}", 0, 16, 512)) for b in range(4)]
+REGISTERS += [
+    _shadow("PUP_SUPPRESS", 0x0B0, Field("pup_weight_threshold", 16, 9, 16)),
+    _shadow("PUP_THR_HADRON", 0x0B4, Field("pup_thr_hadron", 0, 14, 4)),
+    _shadow("PUP_THR_ELECTRON", 0x0B8, Field("pup_thr_electron", 0, 14, 4)),
+    _shadow("PUP_THR_MUON", 0x0BC, Field("pup_thr_muon", 0, 14, 4)),
+    _shadow("PUP_THR_NEUTRAL", 0x0C0, Field("pup_thr_neutral", 0, 14, 4)),
+    _shadow("PUP_THR_PHOTON", 0x0C4, Field("pup_thr_photon", 0, 14, 4)),
+]
 REGISTERS += [_shadow(f"HAD_RES{i}", 0x100 + 4 * i, Field(f"had_res{i}", 0, 16, 16 + 8 * i)) for i in range(16)]
 REGISTERS += [_shadow(f"EM_RES{i}", 0x140 + 4 * i, Field(f"em_res{i}", 0, 16, 8 + 4 * i)) for i in range(16)]
 REGISTERS += [Register(f"{prefix}_{name}", 0x200 + 0x40 * link + 4 * index, "CNT")
