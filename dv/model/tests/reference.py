@@ -8,10 +8,15 @@ SPEC_RESET = dict(
     ele_quality_min=8, ele_ep_tolerance=8, res_k=0x20, rmin_sq=5, r0_sq=4727,
     puppi_median=(1024,) * 4, puppi_rms=(512,) * 4,
     had_res=tuple(16 + 8 * i for i in range(16)), em_res=tuple(8 + 4 * i for i in range(16)),
+    pup_weight_threshold=16, pup_thr_hadron=4, pup_thr_electron=4, pup_thr_muon=4, pup_thr_neutral=4,
+    pup_thr_photon=4,
 )
 
 THRESHOLD = {0: "thr_neutral", 1: "thr_photon", 2: "thr_hadron", 3: "thr_hadron", 4: "thr_electron",
              5: "thr_electron", 6: "thr_muon", 7: "thr_muon"}
+
+PUP_THRESHOLD = {0: "pup_thr_neutral", 1: "pup_thr_photon", 2: "pup_thr_hadron", 3: "pup_thr_hadron",
+                 4: "pup_thr_electron", 5: "pup_thr_electron", 6: "pup_thr_muon", 7: "pup_thr_muon"}
 
 RECIP = [math.floor(2 ** 20 / (1025 + 2 * m) + 0.5) for m in range(512)]
 LN = [math.floor(65536 * math.log((1025 + 2 * q) / 1024) + 0.5) for q in range(512)]
@@ -189,3 +194,33 @@ def word_matches(fields, row):
             int(row["pv"]))
     return common + (fields.weight,) == (
         row["out_pt"], row["pid"], row["out_eta"], row["out_phi"], row["quality"], min(255, row["weight"]))
+
+
+def reference_puppi(rows, config):
+    """Emitted rows of the PUPPI stream in frame order, with its suppressed and truncated counts.
+
+    rows are the built candidates of reference_event. The order is found by
+    picking the greatest remaining key one at a time.
+    """
+    picked = []
+    for row in rows:
+        pt_ok = row["out_pt"] != 0 and row["out_pt"] >= config[PUP_THRESHOLD[row["pid"]]]
+        if row["pid"] >= 2:
+            vertex_ok = bool(row["pv"])
+        else:
+            vertex_ok = row["weight"] >= config["pup_weight_threshold"]
+        if pt_ok and vertex_ok:
+            picked.append(row)
+    suppressed = len(rows) - len(picked)
+
+    ordered, left = [], list(picked)
+    while left:
+        best = left[0]
+        for row in left[1:]:
+            if (row["out_pt"] > best["out_pt"]
+                    or (row["out_pt"] == best["out_pt"] and row["pid"] < best["pid"])
+                    or (row["out_pt"] == best["out_pt"] and row["pid"] == best["pid"] and row["index"] < best["index"])):
+                best = row
+        ordered.append(best)
+        left.remove(best)
+    return ordered[:46], suppressed, len(ordered) - len(ordered[:46])

@@ -30,11 +30,12 @@ def write(cycle, address, data, strobes=0xF):
 
 def test_reset_values_and_constants():
     addresses = [0x000, 0x004, 0x008, 0x00C, 0x040, 0x044, 0x048, 0x04C, 0x050, 0x064, 0x068, 0x06C, 0x070,
-                 0x074, 0x080, 0x084, 0x088, 0x090, 0x0A0, 0x100, 0x13C, 0x140, 0x17C]
+                 0x074, 0x080, 0x084, 0x088, 0x090, 0x0A0, 0x100, 0x13C, 0x140, 0x17C, 0x0B0, 0x0B4, 0x0B8, 0x0BC,
+                 0x0C0, 0x0C4]
     result = run([read(1 + index, address) for index, address in enumerate(addresses)], event_count=1)
-    expected = [0x47504643, 0x00010000, 0, 0, 0, (80 << 16) | 172, (72 << 16) | 72, (26 << 16) | 1, 4,
+    expected = [0x47504643, 0x00010100, 0, 0, 0, (80 << 16) | 172, (72 << 16) | 72, (26 << 16) | 1, 4,
                 (573 << 16) | 344, 688, (12 << 16) | 8, (24 << 16) | 16, 2101, (8 << 8) | 8, 0x20,
-                (4727 << 16) | 5, 1024, 512, 16, 16 + 8 * 15, 8, 8 + 4 * 15]
+                (4727 << 16) | 5, 1024, 512, 16, 16 + 8 * 15, 8, 8 + 4 * 15, 16 << 16, 4, 4, 4, 4, 4]
     assert result.apb_reads == [(value, 0) for value in expected]
 
 
@@ -201,7 +202,10 @@ def test_encode_decode_round_trip():
                       puppi_median=tuple(int(value) for value in rng.integers(-(1 << 15), 1 << 15, 4)),
                       puppi_rms=tuple(int(value) for value in rng.integers(0, 1 << 16, 4)),
                       had_res=tuple(int(value) for value in rng.integers(0, 1 << 16, 16)),
-                      em_res=tuple(int(value) for value in rng.integers(0, 1 << 16, 16)))
+                      em_res=tuple(int(value) for value in rng.integers(0, 1 << 16, 16)),
+                      pup_weight_threshold=int(rng.integers(0, 1 << 9)),
+                      **{f"pup_thr_{name}": int(rng.integers(0, 1 << 14))
+                         for name in ("hadron", "electron", "muon", "neutral", "photon")})
         assert config_from_shadow(shadow_from_config(config)) == config
     with pytest.raises(ValueError):
         shadow_from_config(dict(SPEC_RESET, res_k=256))
