@@ -1,5 +1,6 @@
 import zlib
 from collections import Counter
+from dataclasses import dataclass
 
 import numpy as np
 
@@ -10,6 +11,52 @@ SLOTS = 46
 HEADER_TAG = 0xA5
 TRAILER_TAG = 0x5A
 LATENCY_LIMIT = 320
+
+
+@dataclass(frozen=True)
+class Lane:
+    """One output lane: its port prefix, tags, and where its results sit.
+
+    The segment keeps the lane's transfers in the attribute named like the
+    prefix (segment.out, segment.pup) and its stalled cycles in
+    <prefix>_stalls. The model keeps the lane's frames in result.frames or
+    result.pup_frames and, per event, words, emitted and dropped with the
+    field prefix in front (event.pup_words, event.pup_dropped).
+    """
+
+    prefix: str
+    label: str
+    header_tag: int
+    trailer_tag: int
+    field_prefix: str
+
+    def transfers(self, segment):
+        return getattr(segment, self.prefix)
+
+    def stalls(self, segment):
+        return getattr(segment, f"{self.prefix}_stalls")
+
+    def model_frames(self, result):
+        return getattr(result, f"{self.field_prefix}frames")
+
+    def words(self, event):
+        return getattr(event, f"{self.field_prefix}words")
+
+    def emitted(self, event):
+        return getattr(event, f"{self.field_prefix}emitted")
+
+    def dropped(self, event):
+        return getattr(event, f"{self.field_prefix}dropped")
+
+
+OUT = Lane("out", "frame", HEADER_TAG, TRAILER_TAG, "")
+PUP = Lane("pup", "PUPPI frame", 0xC3, 0x3C, "pup_")
+LANES = (OUT, PUP)
+
+# Header fields that the PUPPI frame shares with the main frame of the event
+SHARED_HEADER = 0xFFF | 0x7F << 16 | 0xFFFFF << 32 | 1 << 52
+PUP_THRESHOLD = {0: "pup_thr_neutral", 1: "pup_thr_photon", 2: "pup_thr_hadron", 3: "pup_thr_hadron",
+                 4: "pup_thr_electron", 5: "pup_thr_electron", 6: "pup_thr_muon", 7: "pup_thr_muon"}
 
 
 # FRAME FIELDS
@@ -47,8 +94,8 @@ def candidate_keys(word):
     return pt, (word >> 37) & 7, phi
 
 
-def frame_problems(words):
-    """Spec rules every frame must meet on its own, without the model."""
+def frame_problems(words, lane=OUT):
+    """Spec rules every frame of the lane must meet on its own, without the model."""
     problems = []
     if len(words) != FRAME_WORDS:
         return [f"frame of {len(words)} words"]
@@ -56,11 +103,11 @@ def frame_problems(words):
     trailer = trailer_fields(words[47])
 
     # HEADER AND TRAILER
-    if header["tag"] != HEADER_TAG:
+    if header["tag"] != lane.header_tag:
         problems.append(f"header tag 0x{header['tag']:02x}")
     if words[0] & (0xF << 12 | 1 << 23 | 1 << 31 | 0x3 << 54):
         problems.append("header reserved bits set")
-    if trailer["tag"] != TRAILER_TAG:
+    if trailer["tag"] != lane.trailer_tag:
         problems.append(f"trailer tag 0x{trailer['tag']:02x}")
     if words[47] & (0xFF << 16):
         problems.append("trailer reserved bits set")
@@ -146,15 +193,16 @@ def candidate_signature(candidate, config):
                      int(candidate.pv))
 
 
-def model_index_problems(event):
+def model_index_problems(event, lane=OUT):
     """Match the model's emitted words to its built candidates and check the input index breaks ties upward."""
-    if event.words is None:
+    words = lane.words(event)
+    if words is None:
         return []
     by_signature = {}
     for candidate in sorted(event.candidates, key=lambda c: c.index):
         by_signature.setdefault(candidate_signature(candidate, event.config), []).append(candidate.index)
     keys = []
-    for word in event.words[1:1 + event.emitted]:
+    for word in words[1:1 + lane.emitted(event)]:
         signature = word_signature(word)
         indices = by_signature.get(signature)
         if not indices:
@@ -167,37 +215,43 @@ def model_index_problems(event):
 
 # SEGMENT CHECKS
 
-def check_segment(segment, result, final, lane_ready, errors):
-    frames, partial = split_frames(segment.out, errors, final)
+def check_segment(segment, result, final, lane_ready, errors, lane=OUT):
+    """Check one lane of a segment against the model and the rules of a frame.
+
+    lane_ready says that the lane was always ready, so that the model ran
+    with nominal transfers and the latency and cadence can be checked.
+    """
+    name = lane.label
+    frames, partial = split_frames(lane.transfers(segment), errors, final)
     observed = [[data for _, data in frame] for frame in frames]
 
     for number, words in enumerate(observed):
-        for problem in frame_problems(words):
-            errors(f"frame {number} (cycle {frames[number][0][0]}): {problem}")
+        for problem in frame_problems(words, lane):
+            errors(f"{name} {number} (cycle {frames[number][0][0]}): {problem}")
 
     # BIT-EXACT AGAINST THE MODEL
-    expected = [list(words) for words in result.frames]
+    expected = [list(words) for words in lane.model_frames(result)]
     if final and len(observed) != len(expected):
-        errors(f"{len(observed)} frames observed, model writes {len(expected)}")
+        errors(f"{len(observed)} {name}s observed, model writes {len(expected)}")
     if not final and len(observed) > len(expected):
-        errors(f"{len(observed)} frames observed before reset, model writes only {len(expected)}")
+        errors(f"{len(observed)} {name}s observed before reset, model writes only {len(expected)}")
     for number, (got, want) in enumerate(zip(observed, expected)):
         if got != want:
             bad = [index for index in range(FRAME_WORDS) if index >= len(got) or got[index] != want[index]]
             index = bad[0]
-            errors(f"frame {number} differs from the model in {len(bad)} word(s), first word {index}: "
+            errors(f"{name} {number} differs from the model in {len(bad)} word(s), first word {index}: "
                    f"0x{got[index]:016x}, model 0x{want[index]:016x}")
     if partial and len(expected) > len(observed):
         want = expected[len(observed)]
         if [data for _, data in partial] != want[:len(partial)]:
-            errors("partial frame cut by reset differs from the model")
+            errors(f"partial {name} cut by reset differs from the model")
 
-    written = [event for event in result.events if event.words is not None]
-    if [list(event.words) for event in written] != expected:
-        errors("model frames and model events disagree")
+    written = [event for event in result.events if lane.words(event) is not None]
+    if [list(lane.words(event)) for event in written] != expected:
+        errors(f"model {name}s and model events disagree")
     for event in written:
-        for problem in model_index_problems(event):
-            errors(f"model event at phase 0 {event.phase0}: {problem}")
+        for problem in model_index_problems(event, lane):
+            errors(f"model event at phase 0 {event.phase0}, {name}: {problem}")
 
     # LATENCY AND CADENCE
     latencies, gaps = [], []
@@ -205,32 +259,85 @@ def check_segment(segment, result, final, lane_ready, errors):
         for number, (frame, event) in enumerate(zip(frames, written)):
             cycles = [cycle for cycle, _ in frame]
             if cycles != list(range(cycles[0], cycles[0] + len(cycles))):
-                errors(f"frame {number} words not on consecutive cycles with the lane ready")
+                errors(f"{name} {number} words not on consecutive cycles with the lane ready")
             latency = cycles[0] - event.phase0
             latencies.append(latency)
             if cycles[0] != event.header_cycle:
-                errors(f"frame {number} header at cycle {cycles[0]}, expected {event.header_cycle} "
+                errors(f"{name} {number} header at cycle {cycles[0]}, expected {event.header_cycle} "
                        f"(phase 0 at {event.phase0})")
         if len(set(latencies)) > 1:
-            errors(f"latency varies between events: {sorted(set(latencies))}")
+            errors(f"{name} latency varies between events: {sorted(set(latencies))}")
         if latencies and max(latencies) > LATENCY_LIMIT:
-            errors(f"latency {max(latencies)} above the limit of {LATENCY_LIMIT}")
+            errors(f"{name} latency {max(latencies)} above the limit of {LATENCY_LIMIT}")
         starts = [frame[0][0] for frame in frames]
         gaps = [b - a for a, b in zip(starts, starts[1:])]
         if gaps and min(gaps) < FRAME_WORDS:
-            errors(f"two frames {min(gaps)} cycles apart")
+            errors(f"two {name}s {min(gaps)} cycles apart")
 
     cadence = Counter(gaps).most_common(1)[0][0] if gaps else None
     latency = latencies[0] if len(set(latencies)) == 1 else (sorted(set(latencies)) or None)
     return {
         "events": len(result.events),
         "frames": len(observed),
-        "dropped": sum(1 for event in result.events if event.dropped),
+        "dropped": sum(1 for event in result.events if lane.dropped(event)),
         "latency": latency,
         "cadence": cadence,
-        "out_stalls": segment.out_stalls,
+        "out_stalls": lane.stalls(segment),
         "lock_lost": result.counters.get("LOCK_LOST", 0),
     }
+
+
+def paired_frames(segment, result, lane):
+    """Observed frames of the lane by the phase 0 of the model event written in the same place."""
+    problems = []
+    frames, _ = split_frames(lane.transfers(segment), problems.append, final=False)
+    written = [event for event in result.events if lane.words(event) is not None]
+    return {event.phase0: (event, [data for _, data in frame]) for event, frame in zip(written, frames)}
+
+
+def pup_word_problems(word, config):
+    """The PUPPI selection, checked on one emitted word of the PUPPI lane."""
+    pt, pid = word & 0x3FFF, (word >> 37) & 7
+    problems = []
+    if pt < config[PUP_THRESHOLD[pid]]:
+        problems.append(f"pt {pt} below {PUP_THRESHOLD[pid]} {config[PUP_THRESHOLD[pid]]}")
+    if pid >= 2:
+        if not (word >> 62) & 1:
+            problems.append("charged candidate not from the PV")
+        return problems
+
+    # The weight field holds min(255, w), so 255 stands for 255 and 256
+    weight, threshold = (word >> 40) & 0xFF, config["pup_weight_threshold"]
+    if weight < min(threshold, 255) or threshold > 256:
+        problems.append(f"neutral weight field {weight} against pup_weight_threshold {threshold}")
+    return problems
+
+
+def check_pairing(segment, result, errors):
+    """Header fields shared by the two frames of an event, and the PUPPI selection on every PUPPI word."""
+    main = paired_frames(segment, result, OUT)
+    pup = paired_frames(segment, result, PUP)
+    for phase0, (event, words) in pup.items():
+        emitted = min(header_fields(words[0])["emitted"], SLOTS)
+        for slot, word in enumerate(words[1:1 + emitted]):
+            for problem in pup_word_problems(word, event.config):
+                errors(f"PUPPI frame of phase 0 {phase0}, slot {slot + 1}: {problem}")
+        if phase0 in main:
+            header, other = words[0], main[phase0][1][0]
+            if header & SHARED_HEADER != other & SHARED_HEADER:
+                errors(f"PUPPI header 0x{header:016x} and main header 0x{other:016x} of phase 0 {phase0} "
+                       "differ in crossing, built count or flags")
+
+
+def check_lanes(segment, result, final, out_ready, pup_ready, errors):
+    """Both lanes against the model and each other, with the main lane's report and the PUPPI lane's under pup_."""
+    report = check_segment(segment, result, final, out_ready, errors, OUT)
+    pup_report = check_segment(segment, result, final, pup_ready, errors, PUP)
+    check_pairing(segment, result, errors)
+    for key in ("frames", "dropped", "latency", "cadence"):
+        report[f"pup_{key}"] = pup_report[key]
+    report["pup_stalls"] = pup_report["out_stalls"]
+    return report
 
 
 def check_apb(segment, result, errors):
@@ -276,12 +383,13 @@ def class_of(pid):
     return next(name for name, ids in CLASS_IDS.items() if pid in ids)
 
 
-def observed_frames(segment):
-    """Complete frames carried by the lane in one segment, as word lists."""
+def observed_frames(segment, lane=OUT):
+    """Complete frames carried by the lane (OUT or PUP) in one segment, as word lists."""
     problems = []
-    frames, _ = split_frames(segment.out, problems.append, final=False)
+    frames, _ = split_frames(lane.transfers(segment), problems.append, final=False)
     return [[data for _, data in frame] for frame in frames]
 
 
-def frames_by_bx(segment):
-    return {words[0] & 0xFFF: words for words in observed_frames(segment)}
+def frames_by_bx(segment, lane=OUT):
+    """Observed frames of the lane by crossing number, the later frame where a number repeats."""
+    return {words[0] & 0xFFF: words for words in observed_frames(segment, lane)}

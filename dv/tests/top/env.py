@@ -79,9 +79,26 @@ class Segment:
     out: list = field(default_factory=list)  # (cycle, data, last)
     out_stalls: int = 0
     end_cycle: int | None = None
+    pup: list = field(default_factory=list)  # PUPPI lane, (cycle, data, last)
+    pup_stalls: int = 0
 
 
 class TopEnv:
+    """Drives the links and the APB port of gpf_top and checks both output lanes against the model.
+
+    Every segment (the time between two resets) keeps what the ports showed:
+    segment.out and segment.pup hold the (cycle, data, last) transfers of the
+    main and the PUPPI lane, segment.out_stalls and segment.pup_stalls the
+    cycles in which a word was held back. finish() runs the model on each
+    segment and appends its Result to env.results. There result.frames and
+    result.pup_frames are the frames each lane writes, and every event of
+    result.events carries both lanes: words, emitted, suppressed, truncated
+    and dropped for the main lane, and pup_words, pup_emitted,
+    pup_suppressed, pup_truncated and pup_dropped for the PUPPI lane.
+    checks.observed_frames(segment, checks.PUP) and
+    checks.frames_by_bx(segment, checks.PUP) give the observed PUPPI frames.
+    """
+
     def __init__(self, dut, name="top", max_cycles=200_000):
         self.dut = dut
         self.name = name
@@ -92,6 +109,8 @@ class TopEnv:
         self.segments = []
         self.errors = []
         self.out_pause = None  # cycle -> bool, None for a lane that is always ready
+        self.pup_pause = None
+        self.pup_paused = False  # a pause was set on the PUPPI lane at some time
         self.apb_intents = []  # (cycle, write, addr) of accesses placed on an exact cycle
         self.beat_intents = []  # (link, cycle) of beats that must transfer in exactly that cycle
         self.results = []  # model result per segment, filled by finish
@@ -102,6 +121,9 @@ class TopEnv:
         self.out_bus = OutBus.from_prefix(dut, "out")
         self.sink = AxiStreamSink(self.out_bus, dut.clk_i, reset=None)
         self.sink.log.setLevel(logging.WARNING)
+        self.pup_bus = OutBus.from_prefix(dut, "pup")
+        self.pup_sink = AxiStreamSink(self.pup_bus, dut.clk_i, reset=None)
+        self.pup_sink.log.setLevel(logging.WARNING)
 
         apb_bus = ApbBus(
             dut,
@@ -202,13 +224,25 @@ class TopEnv:
         else:
             self.apb.read_nowait(addr)
 
-    # OUTPUT LANE
+    # OUTPUT LANES
 
     def set_out_pause(self, pause):
         """pause maps a cycle to True while the lane must not be ready, or is None."""
         self.out_pause = pause
         if pause is None:
             self.sink.pause = False
+
+    def set_pup_pause(self, pause):
+        """As set_out_pause for the PUPPI lane.
+
+        Once a pause has been set, the model runs the PUPPI lane on its
+        observed transfers and its latency is no longer checked.
+        """
+        self.pup_pause = pause
+        if pause is None:
+            self.pup_sink.pause = False
+        else:
+            self.pup_paused = True
 
     # MONITORS
 
@@ -226,9 +260,9 @@ class TopEnv:
         dut = self.dut
         link_handles = [(link.bus.tdata, link.bus.tvalid, link.tready, link.bus.tlast, link.bus.tuser)
                         for link in self.links]
-        out = self.out_bus
+        lanes = [("out", self.out_bus, "output word"), ("pup", self.pup_bus, "PUPPI word")]
         apb = self.apb_bus
-        previous_out = None
+        previous = {prefix: None for prefix, _, _ in lanes}
         while True:
             await FallingEdge(dut.clk_i)
             await ReadOnly()
@@ -254,22 +288,23 @@ class TopEnv:
                         (edge, tdata.value.to_unsigned(), bool(int(tlast.value)), bool(int(tuser.value))))
 
             # OUTPUT TRANSFERS
-            valid = int(out.tvalid.value)
-            if reset_low:
-                if valid:
-                    self._error(f"out_tvalid_o high in reset at cycle {edge}")
-                previous_out = None
-            elif segment is not None and not self.in_reset:
-                ready = int(out.tready.value)
-                data = out.tdata.value.to_unsigned() if valid else 0
-                last = int(out.tlast.value) if valid else 0
-                if previous_out is not None and (not valid or (data, last) != previous_out):
-                    self._error(f"output word withdrawn or changed before acceptance at cycle {edge}")
-                if valid and ready:
-                    segment.out.append((edge, data, bool(last)))
-                elif valid:
-                    segment.out_stalls += 1
-                previous_out = (data, last) if valid and not ready else None
+            for prefix, bus, word in lanes:
+                valid = int(bus.tvalid.value)
+                if reset_low:
+                    if valid:
+                        self._error(f"{prefix}_tvalid_o high in reset at cycle {edge}")
+                    previous[prefix] = None
+                elif segment is not None and not self.in_reset:
+                    ready = int(bus.tready.value)
+                    data = bus.tdata.value.to_unsigned() if valid else 0
+                    last = int(bus.tlast.value) if valid else 0
+                    if previous[prefix] is not None and (not valid or (data, last) != previous[prefix]):
+                        self._error(f"{word} withdrawn or changed before acceptance at cycle {edge}")
+                    if valid and ready:
+                        getattr(segment, prefix).append((edge, data, bool(last)))
+                    elif valid:
+                        setattr(segment, f"{prefix}_stalls", getattr(segment, f"{prefix}_stalls") + 1)
+                    previous[prefix] = (data, last) if valid and not ready else None
 
             # APB ACCESSES
             if reset_low and int(apb.pready.value):
@@ -292,16 +327,20 @@ class TopEnv:
                 link.source.pause = (edge + 1) not in link.planned
             if self.out_pause is not None:
                 self.sink.pause = bool(self.out_pause(edge + 1))
+            if self.pup_pause is not None:
+                self.pup_sink.pause = bool(self.pup_pause(edge + 1))
 
     # END OF TEST
 
     async def drain(self, quiet=FRAME_WORDS * 3):
-        """Wait until every planned beat is sent and the lane has carried nothing for quiet cycles."""
+        """Wait until every planned beat is sent and both lanes have carried nothing for quiet cycles."""
         # Three more events start on misses before the lock drops, and each sends a frame
         await self.wait_cycle(self.last_planned() + 4 * FRAME_WORDS + LATENCY_LIMIT + FRAME_WORDS)
         while True:
-            last_out = self.segment.out[-1][0] if self.segment.out else 0
-            if self.cycle - last_out >= quiet and not int(self.out_bus.tvalid.value):
+            last_out = max([transfers[-1][0] for transfers in (self.segment.out, self.segment.pup) if transfers]
+                           + [0])
+            valid = int(self.out_bus.tvalid.value) or int(self.pup_bus.tvalid.value)
+            if self.cycle - last_out >= quiet and not valid:
                 return
             await FallingEdge(self.dut.clk_i)
 
@@ -313,7 +352,7 @@ class TopEnv:
             values[name] = await self.read(addr)
         return values
 
-    def trace(self, segment, end_cycle, out_transfers=None):
+    def trace(self, segment, end_cycle, out_transfers=None, pup_transfers=None):
         from gpf_model import Trace
 
         return Trace(
@@ -321,14 +360,17 @@ class TopEnv:
             beats=[list(beats) for beats in segment.beats],
             apb=[(cycle, write, addr, data, strb) for cycle, write, addr, data, strb, _, _ in segment.apb],
             out_transfers=out_transfers,
+            pup_transfers=pup_transfers,
             end_cycle=end_cycle,
         )
 
-    def run_model(self, segment, end_cycle, lane_always_ready):
+    def run_model(self, segment, end_cycle, lane_always_ready, pup_always_ready=True):
+        """Model run of one segment, each lane on nominal transfers when always ready, else on its observed ones."""
         from gpf_model import Model
 
         out_transfers = None if lane_always_ready else [cycle for cycle, _, _ in segment.out]
-        trace = self.trace(segment, end_cycle, out_transfers)
+        pup_transfers = None if pup_always_ready else [cycle for cycle, _, _ in segment.pup]
+        trace = self.trace(segment, end_cycle, out_transfers, pup_transfers)
         if os.environ.get("GPF_TRACE_DIR"):
             self.dump(trace, segment)
         return Model().run(trace)
@@ -338,14 +380,17 @@ class TopEnv:
         folder = Path(os.environ["GPF_TRACE_DIR"])
         folder.mkdir(parents=True, exist_ok=True)
         index = self.segments.index(segment)
-        record = dict(vars(trace), out=segment.out, observed_apb=segment.apb)
+        record = dict(vars(trace), out=segment.out, pup=segment.pup, observed_apb=segment.apb)
         (folder / f"{self.name}_{index}.json").write_text(json.dumps(record))
 
     async def finish(self, lane_always_ready=True, min_frames=1):
-        """Drain, read the counters and check every segment against the model.
+        """Drain, read the counters and check every segment and both lanes against the model.
 
-        min_frames is what the stimulus is built to produce in the final
-        segment, so that a test which silently sends nothing fails.
+        lane_always_ready describes the main lane. The PUPPI lane counts as
+        always ready unless set_pup_pause was given a pause. min_frames is
+        what the stimulus is built to produce in the final segment on the main
+        lane, and on the PUPPI lane too while it is always ready, so that a
+        test which silently sends nothing fails.
         """
         await self.drain()
         readback = await self.read_all()
@@ -369,8 +414,9 @@ class TopEnv:
             if not final and segment.end_cycle is None:
                 raise AssertionError("segment without an end")
             ready = lane_always_ready and segment.out_stalls == 0
-            result = self.run_model(segment, segment.end_cycle, ready)
-            report = checks.check_segment(segment, result, final=final, lane_ready=ready, errors=self._error)
+            pup_ready = not self.pup_paused and segment.pup_stalls == 0
+            result = self.run_model(segment, segment.end_cycle, ready, pup_ready)
+            report = checks.check_lanes(segment, result, final, ready, pup_ready, errors=self._error)
             checks.check_apb(segment, result, errors=self._error)
             self.log.info("model counters (segment %d): %s", index,
                           " ".join(f"{name}={value}" for name, value in result.counters.items() if value))
@@ -383,12 +429,18 @@ class TopEnv:
         if final_report["frames"] < min_frames:
             self._error(f"{final_report['frames']} frames in the final segment, the stimulus should give "
                         f"at least {min_frames}")
+        if not self.pup_paused and final_report["pup_frames"] < min_frames:
+            self._error(f"{final_report['pup_frames']} PUPPI frames in the final segment, the stimulus should "
+                        f"give at least {min_frames}")
         self.log.info(
             "MEASURE test=%s segments=%d events=%d frames=%d frames_dropped=%d latency_cycles=%s cadence_cycles=%s "
-            "out_stalls=%d lock_lost=%d cycles=%d",
+            "out_stalls=%d lock_lost=%d cycles=%d pup_frames=%d pup_frames_dropped=%d pup_latency_cycles=%s "
+            "pup_stalls=%d",
             self.name, len(summary), sum(r["events"] for r in summary), sum(r["frames"] for r in summary),
             sum(r["dropped"] for r in summary), final_report["latency"], final_report["cadence"],
             sum(r["out_stalls"] for r in summary), final_report["lock_lost"], self.cycle,
+            sum(r["pup_frames"] for r in summary), sum(r["pup_dropped"] for r in summary),
+            final_report["pup_latency"], sum(r["pup_stalls"] for r in summary),
         )
         if self.errors:
             raise AssertionError(f"{len(self.errors)} check(s) failed, first: {self.errors[0]}")

@@ -26,6 +26,12 @@ REG = {
     "ELE_TAG": 0x080,
     "RES_K": 0x084,
     "PUPPI_R2": 0x088,
+    "PUP_SUPPRESS": 0x0B0,
+    "PUP_THR_HADRON": 0x0B4,
+    "PUP_THR_ELECTRON": 0x0B8,
+    "PUP_THR_MUON": 0x0BC,
+    "PUP_THR_NEUTRAL": 0x0C0,
+    "PUP_THR_PHOTON": 0x0C4,
 }
 REG.update({f"PUPPI_MEDIAN{band}": 0x090 + 4 * band for band in range(4)})
 REG.update({f"PUPPI_RMS{band}": 0x0A0 + 4 * band for band in range(4)})
@@ -39,7 +45,8 @@ STATUS_COMMIT_PENDING = 1 << 2
 LINK_COUNTERS = ("BX_MISMATCH", "TRUNCATED", "OVERLONG", "MISSING", "FRAMING", "DISCARDED", "ACCEPTED", "OUTSIDE",
                  "OVERFLOW")
 EVENT_COUNTERS = ("EVENTS", "FRAMES", "FRAMES_DROPPED", "LOCK_LOST", "VERTEX_MISSING", "APB_ERRORS", "CAND_BUILT",
-                  "CAND_SUPPRESSED", "CAND_TRUNCATED", "CAND_EMITTED")
+                  "CAND_SUPPRESSED", "CAND_TRUNCATED", "CAND_EMITTED", "PUP_FRAMES", "PUP_FRAMES_DROPPED",
+                  "PUP_CAND_EMITTED", "PUP_CAND_TRUNCATED", "PUP_CAND_SUPPRESSED")
 
 COUNTERS = {}
 for link, prefix in enumerate(LINKS):
@@ -59,3 +66,7 @@ def region_core(eta_half, phi_half):
 
 def region_halo(eta, phi):
     return (eta & 0x1FF) | (phi & 0x1FF) << 16
+
+
+def pup_suppress(weight_threshold):
+    return (weight_threshold & 0x1FF) << 16
