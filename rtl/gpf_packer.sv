@@ -1,4 +1,4 @@
-// Forms output candidate words and sort keys, and suppresses candidates below the cuts.
+// Forms output candidate words and sort keys, and picks the survivors of both output streams.
 `include "gpf_assert.svh"
 
 module gpf_packer
@@ -10,12 +10,15 @@ module gpf_packer
     input  lane_t      [NumLanes-1:0] lane_i,
     input  evt_desc_t                 desc_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                      cfg_i,         // geometry and suppression fields only
+    input  cfg_t                      cfg_i,            // geometry and suppression fields only
     /* verilator lint_on UNUSEDSIGNAL */
+    input  pup_cfg_t                  pup_cfg_i,
     input  logic                      commit_now_i,
     output slot_t                     slot_o,
     output sort_item_t [NumLanes-1:0] item_o,
-    output evt_desc_t                 desc_o
+    output evt_desc_t                 desc_o,
+    output logic       [NumLanes-1:0] pup_valid_o,      // PUPPI survivors of item_o
+    output logic       [  CountW-1:0] pup_suppressed_o
 );
 
   localparam int unsigned SumEtaW = EtaW + 1;
@@ -28,6 +31,7 @@ module gpf_packer
   localparam logic [OutPtW-1:0] OutPtMax = '1;
   localparam logic [7:0] OutWeightMax = '1;
   localparam cfg_t CfgReset = cfg_default();
+  localparam pup_cfg_t PupCfgReset = pup_cfg_default();
 
   // ACTIVE CONFIGURATION
   logic in_first;
@@ -37,6 +41,7 @@ module gpf_packer
   logic chs_enable_q;
   logic [WeightW-1:0] weight_threshold_q;
   logic [NumClasses-1:0][OutPtW-1:0] pt_threshold_q;
+  pup_cfg_t pup_cfg_q;
 
   assign in_first = slot_i.active & slot_i.first;
   assign load = commit_now_i | (in_first & desc_i.commit);
@@ -48,12 +53,14 @@ module gpf_packer
       chs_enable_q       <= CfgReset.chs_enable;
       weight_threshold_q <= CfgReset.weight_threshold;
       pt_threshold_q     <= CfgReset.pt_threshold;
+      pup_cfg_q          <= PupCfgReset;
     end else if (load) begin
       center_eta_q       <= cfg_i.center_eta;
       center_phi_q       <= cfg_i.center_phi;
       chs_enable_q       <= cfg_i.chs_enable;
       weight_threshold_q <= cfg_i.weight_threshold;
       pt_threshold_q     <= cfg_i.pt_threshold;
+      pup_cfg_q          <= pup_cfg_i;
     end
   end
 
@@ -178,8 +185,11 @@ module gpf_packer
   slot_t sel_slot_q;
   sort_item_t [NumLanes-1:0] sel_item_q;
   logic [NumLanes-1:0] sel_suppressed_q;
+  logic [NumLanes-1:0] sel_pup_valid_q;
+  logic [NumLanes-1:0] sel_pup_suppressed_q;
   sort_item_t [NumLanes-1:0] item;
   logic [NumLanes-1:0] suppress;
+  logic [NumLanes-1:0] pup_keep;
 
   always_comb begin
     for (int l = 0; l < NumLanes; l++) begin
@@ -206,6 +216,10 @@ module gpf_packer
       suppress[l] = lim_pt_q[l] == '0 || lim_pt_q[l] < pt_threshold_q[pt_class(cand.id)] ||
           (charged && chs_enable_q && !cand.pv) || (!charged && cand.weight < weight_threshold_q);
 
+      // Charged candidates off the primary vertex never enter the PUPPI stream.
+      pup_keep[l] = lim_pt_q[l] != '0 && lim_pt_q[l] >= pup_cfg_q.pt_threshold[pt_class(cand.id)] &&
+          (charged ? cand.pv : cand.weight >= pup_cfg_q.weight_threshold);
+
       item[l].valid = lim_lane_q[l].valid & ~suppress[l];
       item[l].key = {lim_pt_q[l], ~cand.id, ~cand.index};
       item[l].word.type_bits = charged ? TypeW'(charged_bits) : TypeW'(neutral_bits);
@@ -218,25 +232,35 @@ module gpf_packer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sel_slot_q       <= '0;
-      sel_item_q       <= '0;
-      sel_suppressed_q <= '0;
+      sel_slot_q           <= '0;
+      sel_item_q           <= '0;
+      sel_suppressed_q     <= '0;
+      sel_pup_valid_q      <= '0;
+      sel_pup_suppressed_q <= '0;
     end else begin
       sel_slot_q <= lim_slot_q;
       sel_item_q <= item;
       for (int l = 0; l < NumLanes; l++) begin
-        sel_suppressed_q[l] <= lim_lane_q[l].valid & suppress[l];
+        sel_suppressed_q[l]     <= lim_lane_q[l].valid & suppress[l];
+        sel_pup_valid_q[l]      <= lim_lane_q[l].valid & pup_keep[l];
+        sel_pup_suppressed_q[l] <= lim_lane_q[l].valid & ~pup_keep[l];
       end
     end
   end
 
   // OUTPUT REGISTERS
   logic [CountW-1:0] suppressed_slot;
+  logic [CountW-1:0] pup_suppressed_slot;
   evt_desc_t desc_next;
+  logic [CountW-1:0] pup_suppressed_next;
 
   always_comb begin
     suppressed_slot = '0;
-    for (int l = 0; l < NumLanes; l++) suppressed_slot += CountW'(sel_suppressed_q[l]);
+    pup_suppressed_slot = '0;
+    for (int l = 0; l < NumLanes; l++) begin
+      suppressed_slot += CountW'(sel_suppressed_q[l]);
+      pup_suppressed_slot += CountW'(sel_pup_suppressed_q[l]);
+    end
     desc_next = desc_o;
     if (sel_slot_q.first) begin
       desc_next = desc_q;
@@ -245,17 +269,24 @@ module gpf_packer
       desc_next.built = desc_q.built;
       desc_next.suppressed = desc_o.suppressed + suppressed_slot;
     end
+    pup_suppressed_next = (sel_slot_q.first ? '0 : pup_suppressed_o) + pup_suppressed_slot;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_o <= '0;
-      item_o <= '0;
-      desc_o <= '0;
+      slot_o           <= '0;
+      item_o           <= '0;
+      desc_o           <= '0;
+      pup_valid_o      <= '0;
+      pup_suppressed_o <= '0;
     end else begin
-      slot_o <= sel_slot_q;
-      item_o <= sel_item_q;
-      if (sel_slot_q.active) desc_o <= desc_next;
+      slot_o      <= sel_slot_q;
+      item_o      <= sel_item_q;
+      pup_valid_o <= sel_pup_valid_q;
+      if (sel_slot_q.active) begin
+        desc_o           <= desc_next;
+        pup_suppressed_o <= pup_suppressed_next;
+      end
     end
   end
 
@@ -270,10 +301,19 @@ module gpf_packer
   `GPF_ASSERT(BuiltBounded, desc_o.built <= CountW'(NumCand))
   `GPF_ASSERT(SuppressedWithinBuilt,
               slot_o.active && slot_o.last |-> desc_o.suppressed <= desc_o.built)
+  `GPF_ASSERT(PupItemsInSlot, pup_valid_o != '0 |-> slot_o.active)
+  `GPF_ASSERT(PupSuppressedBounded, pup_suppressed_o <= CountW'(NumLanes * WindowSlots))
+  `GPF_ASSERT(PupSuppressedWithinBuilt,
+              slot_o.active && slot_o.last |-> pup_suppressed_o <= desc_o.built)
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane_checks
     `GPF_ASSERT(KeyPt, item_o[l].valid |-> item_o[l].key[KeyW-1-:OutPtW] == item_o[l].word.pt)
     `GPF_ASSERT(KeyId, item_o[l].valid |-> item_o[l].key[IndexW+:IdW] == ~item_o[l].word.id)
     `GPF_ASSERT(SurvivorHasPt, item_o[l].valid |-> item_o[l].word.pt != '0)
+    `GPF_ASSERT(PupSurvivorHasPt, pup_valid_o[l] |-> item_o[l].word.pt != '0)
+    `GPF_ASSERT(PupKeyPt, pup_valid_o[l] |-> item_o[l].key[KeyW-1-:OutPtW] == item_o[l].word.pt)
+    `GPF_ASSERT(PupChargedFromPv,
+                pup_valid_o[l] && item_o[l].word.id >= PidHadronNeg |-> charged_type_t'(
+                item_o[l].word.type_bits).pv)
 `ifndef SYNTHESIS
     logic signed [PhiW-1:0] phi;
 
@@ -281,9 +321,10 @@ module gpf_packer
 `endif
 
     `GPF_ASSERT(PhiInTurn,
-                item_o[l].valid |-> phi >= -PhiW'(PhiHalfTurn) && phi < PhiW'(PhiHalfTurn))
+                item_o[l].valid || pup_valid_o[l] |-> phi >= -PhiW'(PhiHalfTurn) &&
+                phi < PhiW'(PhiHalfTurn))
   end
   `GPF_ASSERT_KNOWN(SlotKnown, slot_o)
-  `GPF_ASSERT_KNOWN(ItemValidKnown, {item_o[0].valid, item_o[1].valid})
+  `GPF_ASSERT_KNOWN(ItemValidKnown, {item_o[0].valid, item_o[1].valid, pup_valid_o})
 
 endmodule
