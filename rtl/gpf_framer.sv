@@ -9,7 +9,9 @@ module gpf_framer #(
     // The header is written three cycles before it is on the lane: write,
     // buffer read and output register.
     parameter int unsigned DecisionDelay =
-        gpf_pkg::FrameHeaderPortCycle - gpf_pkg::PortToEvent - 3 - gpf_pkg::SorterDrainCycle
+        gpf_pkg::FrameHeaderPortCycle - gpf_pkg::PortToEvent - 3 - gpf_pkg::SorterDrainCycle,
+    parameter logic [7:0] HeaderTag = gpf_pkg::HeaderTag,
+    parameter logic [7:0] TrailerTag = gpf_pkg::TrailerTag
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,7 +23,11 @@ module gpf_framer #(
     input logic               [         CountW-1:0] drain_kept_i,
     input logic               [         CountW-1:0] drain_truncated_i,
     input logic                                     desc_valid_i,
+    // Each stream brings its own suppressed count on suppressed_i.
+    /* verilator lint_off UNUSEDSIGNAL */
     input gpf_pkg::evt_desc_t                       desc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic               [gpf_pkg::CountW-1:0] suppressed_i,
 
     output logic                          word_read_o,
     output logic [   gpf_pkg::IndexW-1:0] word_index_o,
@@ -127,7 +133,10 @@ module gpf_framer #(
       decide_pending_q <= 1'b0;
       decide_delay_q   <= '0;
     end else begin
-      if (desc_valid_i) desc_q <= desc_i;
+      if (desc_valid_i) begin
+        desc_q            <= desc_i;
+        desc_q.suppressed <= suppressed_i;
+      end
 
       if (drain_first_i) begin
         drain_set_q      <= desc_q.set;
@@ -193,7 +202,7 @@ module gpf_framer #(
 
   always_comb begin
     header             = '0;
-    header.tag         = gpf_pkg::HeaderTag;
+    header.tag         = HeaderTag;
     header.dropped     = drop_pending_q;
     header.vtx_missing = desc_q.vtx_missing;
     header.flags       = desc_q.flags;
@@ -217,7 +226,7 @@ module gpf_framer #(
   assign seq_end = seq_q && word_q == WordIndexW'(FrameWords - 1);
   assign slot_word = seq_q && !seq_end;
 
-  assign trailer_low = {gpf_pkg::TrailerTag, 8'h00, 8'(frame_truncated_q), 8'(frame_suppressed_q)};
+  assign trailer_low = {TrailerTag, 8'h00, 8'(frame_truncated_q), 8'(frame_suppressed_q)};
 
   always_comb begin
     trailer = frame_trailer_t'({~crc_step32(crc_q, trailer_low), trailer_low});
@@ -506,9 +515,8 @@ module gpf_framer #(
   `GPF_ASSERT(DecideOnFrameEnd, !decide || write_word_q == '0)
   `GPF_ASSERT(LaneLastOnTrailer, !out_tvalid_o || out_tlast_o == (lane_word_q == LastWord))
   `GPF_ASSERT(LaneHeaderTag,
-              !(out_tvalid_o && lane_word_q == '0) || out_tdata_o[WordW-1-:8] == gpf_pkg::HeaderTag)
-  `GPF_ASSERT(LaneTrailerTag,
-              !(out_tvalid_o && out_tlast_o) || out_tdata_o[31:24] == gpf_pkg::TrailerTag)
+              !(out_tvalid_o && lane_word_q == '0) || out_tdata_o[WordW-1-:8] == HeaderTag)
+  `GPF_ASSERT(LaneTrailerTag, !(out_tvalid_o && out_tlast_o) || out_tdata_o[31:24] == TrailerTag)
 
   // Output path bookkeeping
   `GPF_ASSERT(AddressRange, int'(buf_waddr_q) < BufferWords && int'(buf_raddr_q) < BufferWords)
