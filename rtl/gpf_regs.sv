@@ -17,6 +17,7 @@ module gpf_regs
     output logic                       pslverr_o,
     // configuration and commit
     output cfg_t                       cfg_o,
+    output pup_cfg_t                   pup_cfg_o,
     output logic                       commit_pending_o,
     input  logic                       commit_take_i,
     output logic                       commit_now_o,
@@ -28,7 +29,8 @@ module gpf_regs
     input  logic        [     BxW-1:0] expected_bx_i,
     input  rx_cnt_t     [NumLinks-1:0] rx_cnt_i,
     input  region_cnt_t [NumLinks-1:0] region_cnt_i,
-    input  event_cnt_t                 event_cnt_i
+    input  event_cnt_t                 event_cnt_i,
+    input  event_cnt_t                 pup_event_cnt_i
 );
 
   `include "gpf_assert.svh"
@@ -36,7 +38,7 @@ module gpf_regs
   localparam int unsigned CounterW = 32;
   localparam int unsigned InFlightW = 4;
   localparam logic [31:0] IdValue = 32'h4750_4643;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0100;
 
   // ADDRESS MAP
   // Pages are paddr_i[11:8], words within a page are paddr_i[7:2].
@@ -70,6 +72,12 @@ module gpf_regs
   localparam logic [5:0] WordEleTag = 6'h20;
   localparam logic [5:0] WordResK = 6'h21;
   localparam logic [5:0] WordPuppiR2 = 6'h22;
+  localparam logic [5:0] WordPupSuppress = 6'h2C;
+  localparam logic [5:0] WordPupThrHadron = 6'h2D;
+  localparam logic [5:0] WordPupThrElectron = 6'h2E;
+  localparam logic [5:0] WordPupThrMuon = 6'h2F;
+  localparam logic [5:0] WordPupThrNeutral = 6'h30;
+  localparam logic [5:0] WordPupThrPhoton = 6'h31;
   localparam logic [3:0] GroupMedian = 4'h9;  // words 0x24 to 0x27
   localparam logic [3:0] GroupRms = 4'hA;  // words 0x28 to 0x2B
   localparam logic [1:0] BlockHadRes = 2'd0;
@@ -87,7 +95,7 @@ module gpf_regs
   localparam int unsigned CntOutside = 7;
   localparam int unsigned CntOverflow = 8;
 
-  localparam int unsigned NumEventCounters = 10;
+  localparam int unsigned NumEventCounters = 15;
   localparam int unsigned CntEvents = 0;
   localparam int unsigned CntFrames = 1;
   localparam int unsigned CntFramesDropped = 2;
@@ -98,6 +106,11 @@ module gpf_regs
   localparam int unsigned CntCandSuppressed = 7;
   localparam int unsigned CntCandTruncated = 8;
   localparam int unsigned CntCandEmitted = 9;
+  localparam int unsigned CntPupFrames = 10;
+  localparam int unsigned CntPupFramesDropped = 11;
+  localparam int unsigned CntPupCandEmitted = 12;
+  localparam int unsigned CntPupCandTruncated = 13;
+  localparam int unsigned CntPupCandSuppressed = 14;
 
   function automatic logic [31:0] merge_bytes(logic [31:0] old_word, logic [31:0] data,
                                               logic [3:0] strobe);
@@ -131,6 +144,9 @@ module gpf_regs
   cfg_t cfg_d;
   cfg_t cfg_q;
   cfg_t cfg_written;
+  pup_cfg_t pup_cfg_d;
+  pup_cfg_t pup_cfg_q;
+  pup_cfg_t pup_cfg_written;
 
   logic pending_d;
   logic pending_q;
@@ -148,8 +164,15 @@ module gpf_regs
   logic [NumEventCounters-1:0][CounterW-1:0] event_count;
 
   logic unused_apb;
+  logic unused_pup_cnt;
 
   assign unused_apb = ^{pprot_i, paddr_i[1:0]};
+  assign unused_pup_cnt = ^{
+    pup_event_cnt_i.events,
+    pup_event_cnt_i.lock_lost,
+    pup_event_cnt_i.vertex_missing,
+    pup_event_cnt_i.built
+  };
 
   // APB RESPONSE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -189,6 +212,7 @@ module gpf_regs
     read_data = '0;
     merged = '0;
     cfg_written = cfg_q;
+    pup_cfg_written = pup_cfg_q;
 
     unique case (page)
       PageControl: begin
@@ -331,6 +355,36 @@ module gpf_regs
             cfg_written.rmin_sq = merged[15:0];
             cfg_written.r0_sq = merged[31:16];
           end
+          WordPupSuppress: begin
+            read_data = {7'd0, pup_cfg_q.weight_threshold, 16'd0};
+            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
+            pup_cfg_written.weight_threshold = merged[24:16];
+          end
+          WordPupThrHadron: begin
+            read_data = {18'd0, pup_cfg_q.pt_threshold[ClassHadron]};
+            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
+            pup_cfg_written.pt_threshold[ClassHadron] = merged[13:0];
+          end
+          WordPupThrElectron: begin
+            read_data = {18'd0, pup_cfg_q.pt_threshold[ClassElectron]};
+            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
+            pup_cfg_written.pt_threshold[ClassElectron] = merged[13:0];
+          end
+          WordPupThrMuon: begin
+            read_data = {18'd0, pup_cfg_q.pt_threshold[ClassMuon]};
+            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
+            pup_cfg_written.pt_threshold[ClassMuon] = merged[13:0];
+          end
+          WordPupThrNeutral: begin
+            read_data = {18'd0, pup_cfg_q.pt_threshold[ClassNeutral]};
+            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
+            pup_cfg_written.pt_threshold[ClassNeutral] = merged[13:0];
+          end
+          WordPupThrPhoton: begin
+            read_data = {18'd0, pup_cfg_q.pt_threshold[ClassPhoton]};
+            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
+            pup_cfg_written.pt_threshold[ClassPhoton] = merged[13:0];
+          end
           default: begin
             if (word[5:2] == GroupMedian) begin
               read_data = {16'd0, cfg_q.median[word[1:0]]};
@@ -390,16 +444,20 @@ module gpf_regs
 
   // SHADOW
   assign cfg_d = (write_ok && shadow) ? cfg_written : cfg_q;
+  assign pup_cfg_d = (write_ok && shadow) ? pup_cfg_written : pup_cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= cfg_default();
+      pup_cfg_q <= pup_cfg_default();
     end else begin
       cfg_q <= cfg_d;
+      pup_cfg_q <= pup_cfg_d;
     end
   end
 
   assign cfg_o = cfg_q;
+  assign pup_cfg_o = pup_cfg_q;
 
   // COMMIT TOKEN
   // An event that starts in the decision cycle is counted as in flight, so
@@ -489,6 +547,11 @@ module gpf_regs
   assign event_inc[CntCandSuppressed] = event_cnt_i.suppressed;
   assign event_inc[CntCandTruncated] = event_cnt_i.truncated;
   assign event_inc[CntCandEmitted] = event_cnt_i.emitted;
+  assign event_inc[CntPupFrames] = CountW'(pup_event_cnt_i.frame_written);
+  assign event_inc[CntPupFramesDropped] = CountW'(pup_event_cnt_i.frame_dropped);
+  assign event_inc[CntPupCandEmitted] = pup_event_cnt_i.emitted;
+  assign event_inc[CntPupCandTruncated] = pup_event_cnt_i.truncated;
+  assign event_inc[CntPupCandSuppressed] = pup_event_cnt_i.suppressed;
 
   for (genvar c = 0; c < NumEventCounters; c++) begin : gen_event
     gpf_counter #(
@@ -518,6 +581,8 @@ module gpf_regs
 
   `GPF_ASSERT(ShadowHeldWhileBusy, !$past(busy_q) || cfg_q == $past(cfg_q))
   `GPF_ASSERT(ShadowOnlyByWrite, $past(write_ok && shadow) || cfg_q == $past(cfg_q))
+  `GPF_ASSERT(PupShadowHeldWhileBusy, !$past(busy_q) || pup_cfg_q == $past(pup_cfg_q))
+  `GPF_ASSERT(PupShadowOnlyByWrite, $past(write_ok && shadow) || pup_cfg_q == $past(pup_cfg_q))
   `GPF_ASSERT(PendingImpliesBusy, !pending_q || busy_q)
   `GPF_ASSERT(CommitSetsBusy, !$past(commit_write) || (pending_q && busy_q))
   `GPF_ASSERT(PendingHeld, !$past(pending_q) || pending_q || $past(commit_take_i) || commit_now_o)

@@ -157,6 +157,7 @@ module gpf_top
 
   // REGISTERS
   cfg_t                       cfg;
+  pup_cfg_t                   unused_pup_cfg;  // no PUPPI lane reads it yet
   region_cnt_t [NumLinks-1:0] region_cnt;
   event_cnt_t                 event_cnt;
   logic                       vertex_missing;
@@ -186,6 +187,7 @@ module gpf_top
       .prdata_o,
       .pslverr_o,
       .cfg_o           (cfg),
+      .pup_cfg_o       (unused_pup_cfg),
       .commit_pending_o(commit_pending),
       .commit_take_i   (commit_take),
       .commit_now_o    (commit_now),
@@ -196,7 +198,8 @@ module gpf_top
       .expected_bx_i   (expected_bx),
       .rx_cnt_i        (rx_cnt),
       .region_cnt_i    (region_cnt),
-      .event_cnt_i     (event_cnt)
+      .event_cnt_i     (event_cnt),
+      .pup_event_cnt_i ('0)
   );
 
   // REGIONIZER
