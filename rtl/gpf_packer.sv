@@ -311,14 +311,18 @@ module gpf_packer
     `GPF_ASSERT(SurvivorHasPt, item_o[l].valid |-> item_o[l].word.pt != '0)
     `GPF_ASSERT(PupSurvivorHasPt, pup_valid_o[l] |-> item_o[l].word.pt != '0)
     `GPF_ASSERT(PupKeyPt, pup_valid_o[l] |-> item_o[l].key[KeyW-1-:OutPtW] == item_o[l].word.pt)
-    `GPF_ASSERT(PupChargedFromPv,
-                pup_valid_o[l] && item_o[l].word.id >= PidHadronNeg |-> charged_type_t'(
-                item_o[l].word.type_bits).pv)
 `ifndef SYNTHESIS
     logic signed [PhiW-1:0] phi;
+    /* verilator lint_off UNUSEDSIGNAL */
+    charged_type_t charged_bits;  // pv only
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign phi = item_o[l].word.phi;
+    assign charged_bits = item_o[l].word.type_bits;
 `endif
+
+    `GPF_ASSERT(PupChargedFromPv,
+                pup_valid_o[l] && item_o[l].word.id >= PidHadronNeg |-> charged_bits.pv)
 
     `GPF_ASSERT(PhiInTurn,
                 item_o[l].valid || pup_valid_o[l] |-> phi >= -PhiW'(PhiHalfTurn) &&

@@ -1,4 +1,4 @@
-// Correlator instance: four input links, one frame lane, APB4 registers.
+// Correlator instance: four input links, the frame lane, the PUPPI lane and APB4 registers.
 module gpf_top
   import gpf_pkg::*;
 (
@@ -38,6 +38,12 @@ module gpf_top
     output logic             out_tvalid_o,
     input  logic             out_tready_i,
     output logic             out_tlast_o,
+
+    // PUPPI frame lane
+    output logic [WordW-1:0] pup_tdata_o,
+    output logic             pup_tvalid_o,
+    input  logic             pup_tready_i,
+    output logic             pup_tlast_o,
 
     // APB4
     input  logic [11:0] paddr_i,
@@ -157,13 +163,14 @@ module gpf_top
 
   // REGISTERS
   cfg_t                       cfg;
-  pup_cfg_t                   unused_pup_cfg;  // no PUPPI lane reads it yet
   region_cnt_t [NumLinks-1:0] region_cnt;
   event_cnt_t                 event_cnt;
   logic                       vertex_missing;
   logic                       frame_done;
   logic                       frame_commit;
   event_cnt_t                 frame_cnt;
+  pup_cfg_t                   pup_cfg;
+  event_cnt_t                 pup_frame_cnt;
 
   // Frame counts come from the framer, event and lock counts from the front end
   always_comb begin
@@ -187,7 +194,7 @@ module gpf_top
       .prdata_o,
       .pslverr_o,
       .cfg_o           (cfg),
-      .pup_cfg_o       (unused_pup_cfg),
+      .pup_cfg_o       (pup_cfg),
       .commit_pending_o(commit_pending),
       .commit_take_i   (commit_take),
       .commit_now_o    (commit_now),
@@ -199,7 +206,7 @@ module gpf_top
       .rx_cnt_i        (rx_cnt),
       .region_cnt_i    (region_cnt),
       .event_cnt_i     (event_cnt),
-      .pup_event_cnt_i ('0)
+      .pup_event_cnt_i (pup_frame_cnt)
   );
 
   // REGIONIZER
@@ -393,18 +400,23 @@ module gpf_top
   slot_t                     pack_slot;
   sort_item_t [NumLanes-1:0] pack_item;
   evt_desc_t                 pack_desc;
+  logic       [NumLanes-1:0] pack_pup_valid;
+  logic       [  CountW-1:0] pack_pup_suppressed;
 
   gpf_packer u_packer (
       .clk_i,
       .rst_ni,
-      .slot_i      (weight_slot),
-      .lane_i      (weight_lane),
-      .desc_i      (weight_desc),
-      .cfg_i       (cfg),
-      .commit_now_i(commit_now),
-      .slot_o      (pack_slot),
-      .item_o      (pack_item),
-      .desc_o      (pack_desc)
+      .slot_i          (weight_slot),
+      .lane_i          (weight_lane),
+      .desc_i          (weight_desc),
+      .cfg_i           (cfg),
+      .pup_cfg_i       (pup_cfg),
+      .commit_now_i    (commit_now),
+      .slot_o          (pack_slot),
+      .item_o          (pack_item),
+      .desc_o          (pack_desc),
+      .pup_valid_o     (pack_pup_valid),
+      .pup_suppressed_o(pack_pup_suppressed)
   );
 
   // SORTER
@@ -476,6 +488,7 @@ module gpf_top
       .rst_ni,
       .desc_i           (pack_desc),
       .desc_valid_i     (pack_slot.active && pack_slot.last),
+      .suppressed_i     (pack_desc.suppressed),
       .drain_first_i    (drain_first),
       .drain_active_i   (drain_active),
       .drain_valid_i    (drain_valid),
@@ -495,11 +508,101 @@ module gpf_top
       .cnt_o            (frame_cnt)
   );
 
+  // PUPPI SORTER
+  // The same sorter at the same parameters, fed with the PUPPI survivors of
+  // the packer's keys.
+  logic              pup_drain_first;
+  logic              pup_drain_active;
+  logic              pup_drain_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  KeyW-1:0] pup_drain_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [IndexW-1:0] pup_drain_index;
+  logic [CountW-1:0] pup_drain_kept;
+  logic [CountW-1:0] pup_drain_truncated;
+
+  gpf_sorter u_pup_sorter (
+      .clk_i,
+      .rst_ni,
+      .in_first_i     (pack_slot.active && pack_slot.first),
+      .in_last_i      (pack_slot.active && pack_slot.last),
+      .in_valid_i     (pack_pup_valid),
+      .in_key_i       (sort_in_key),
+      .out_first_o    (pup_drain_first),
+      .out_active_o   (pup_drain_active),
+      .out_valid_o    (pup_drain_valid),
+      .out_key_o      (pup_drain_key),
+      .out_kept_o     (pup_drain_kept),
+      .out_truncated_o(pup_drain_truncated)
+  );
+
+  assign pup_drain_index = ~pup_drain_key[IndexW-1:0];
+
+  // PUPPI CANDIDATE WORD STORE
+  logic                 pup_word_read;
+  logic [   IndexW-1:0] pup_word_index;
+  logic [EventSetW-1:0] pup_word_set;
+  logic [    WordW-1:0] pup_word;
+
+  gpf_cand_store u_pup_cand_store (
+      .clk_i,
+      .rst_ni,
+      .write_slot_i (pack_slot.slot),
+      .write_valid_i(pack_pup_valid),
+      .write_word_i (store_word),
+      .write_set_i  (pack_desc.set),
+      .read_i       (pup_word_read),
+      .read_index_i (pup_word_index),
+      .read_set_i   (pup_word_set),
+      .word_o       (pup_word)
+  );
+
+  // PUPPI FRAMER
+  // Only the main framer counts events in flight and releases the commit.
+  logic pup_frame_done;
+  logic pup_frame_commit;
+
+  gpf_framer #(
+      .HeaderTag (PupHeaderTag),
+      .TrailerTag(PupTrailerTag)
+  ) u_pup_framer (
+      .clk_i,
+      .rst_ni,
+      .desc_i           (pack_desc),
+      .desc_valid_i     (pack_slot.active && pack_slot.last),
+      .suppressed_i     (pack_pup_suppressed),
+      .drain_first_i    (pup_drain_first),
+      .drain_active_i   (pup_drain_active),
+      .drain_valid_i    (pup_drain_valid),
+      .drain_index_i    (pup_drain_index),
+      .drain_kept_i     (pup_drain_kept),
+      .drain_truncated_i(pup_drain_truncated),
+      .word_read_o      (pup_word_read),
+      .word_index_o     (pup_word_index),
+      .word_set_o       (pup_word_set),
+      .word_i           (pup_word),
+      .out_tdata_o      (pup_tdata_o),
+      .out_tvalid_o     (pup_tvalid_o),
+      .out_tready_i     (pup_tready_i),
+      .out_tlast_o      (pup_tlast_o),
+      .frame_done_o     (pup_frame_done),
+      .frame_commit_o   (pup_frame_commit),
+      .cnt_o            (pup_frame_cnt)
+  );
+
   // PORT CHECKS
   `GPF_ASSERT(LinkReadyAfterReset, $past(rst_ni) |-> &link_tready)
   `GPF_ASSERT(OutputHeldUnderBackpressure, out_tvalid_o && !out_tready_i |=> out_tvalid_o && $stable
                                            (out_tdata_o) && $stable(out_tlast_o))
+  `GPF_ASSERT(PupOutputHeldUnderBackpressure,
+              pup_tvalid_o && !pup_tready_i |=> pup_tvalid_o && $stable(pup_tdata_o) && $stable
+              (pup_tlast_o))
   `GPF_ASSERT_KNOWN(OutputValidKnown, out_tvalid_o)
+  `GPF_ASSERT_KNOWN(PupOutputValidKnown, pup_tvalid_o)
+
+  // Both framers decide on one event in the same cycle, whatever either lane's backpressure.
+  `GPF_ASSERT(FramesDoneTogether, frame_done == pup_frame_done)
+  `GPF_ASSERT(FrameCommitsAgree, !frame_done || frame_commit == pup_frame_commit)
   `GPF_ASSERT_KNOWN(ApbReadyKnown, pready_o)
 
 endmodule
