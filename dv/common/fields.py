@@ -101,6 +101,7 @@ CFG = Layout(
         ("rms", 4 * 16, False),
     ]
 )
+PUP_CFG = Layout([("weight_threshold", 9, False), ("pt_threshold", 5 * 14, False)])
 CLUSTER = Layout(
     [
         ("quality", 4, False),

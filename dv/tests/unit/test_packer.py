@@ -4,7 +4,7 @@ from collections import Counter
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from common.fields import CFG, DESC, ITEM, LANE, SLOT, pack_array, pack_lanes, unpack_lanes
+from common.fields import CFG, DESC, ITEM, LANE, PUP_CFG, SLOT, pack_array, pack_lanes, unpack_lanes
 from common.runner import run_cocotb, start_clock, watchdog
 
 # Threshold registers in the order of the package's class enumeration
@@ -18,8 +18,8 @@ CADENCE = 48
 PACKER_DEPTH = 4
 
 # REFERENCE RULES
-# Output candidate word, zero suppression and sort key as the interface
-# specification states them.
+# Output candidate word, zero suppression, PUPPI selection and sort key as the
+# interface specification states them.
 
 
 def wrap_phi(value):
@@ -61,12 +61,22 @@ def pack_candidate(cand, cfg):
     return word, key, reasons
 
 
+def puppi_selected(cand, cfg):
+    """PUPPI stream selection, independent of chs_enable and of the main thresholds."""
+    pt = min(16383, (cand["pt"] + 1) >> 1)
+    if pt == 0 or pt < cfg["pup_thresholds"][CLASS_OF_ID[cand["id"]]]:
+        return False
+    if cand["id"] >= 2:
+        return bool(cand["pv"])
+    return cand["weight"] >= cfg["pup_weight_threshold"]
+
+
 # STIMULUS
 
 PT_CORNERS = [0, 1, 2, 3, 7, 8, 9, 10, 32765, 32766, 32767, 32768, 0xFFFE, 0xFFFF]
 Z0_CORNERS = [-2048, -2047, -1026, -1025, -1024, -1023, -2, -1, 0, 1, 1021, 1022, 1023, 1024, 2046, 2047]
 LOCAL_CORNERS = [-512, -511, -1, 0, 1, 510, 511]
-WEIGHT_CORNERS = [0, 1, 25, 26, 27, 255, 256, 257, 511]
+WEIGHT_CORNERS = [0, 1, 15, 16, 17, 25, 26, 27, 255, 256, 257, 511]
 CENTER_ETA_CORNERS = [-2048, -2047, -1537, -1536, -1535, 0, 1535, 1536, 1537, 2047]
 CENTER_PHI_CORNERS = [-1024, -721, -720, -719, -208, 0, 208, 719, 720, 1023]
 THRESHOLD_CORNERS = [0, 1, 4, 5, 100, 16383]
@@ -86,7 +96,14 @@ def random_cfg(rng, corner_share):
         name: (rng.choice(THRESHOLD_CORNERS) if rng.random() < 0.3 else rng.randint(0, 40)) for name in CLASSES
     }
     cfg["pt_threshold"] = pack_array([cfg["thresholds"][name] for name in CLASSES], 14)
+    cfg["pup_weight_threshold"] = pick(rng, [0, 1, 16, 17, 26, 256, 511], 0, 300, corner_share)
+    cfg["pup_thresholds"] = {name: pick(rng, THRESHOLD_CORNERS, 0, 40, corner_share) for name in CLASSES}
     return cfg
+
+
+def pup_cfg_value(cfg):
+    thresholds = pack_array([cfg["pup_thresholds"][name] for name in CLASSES], 14)
+    return PUP_CFG.pack({"weight_threshold": cfg["pup_weight_threshold"], "pt_threshold": thresholds})
 
 
 def random_cand(rng, lane, slot, corner_share):
@@ -144,7 +161,7 @@ class Coverage:
     def __init__(self):
         self.bins = Counter()
 
-    def sample(self, cand, cfg, reasons):
+    def sample(self, cand, cfg, reasons, pup):
         pt = (cand["pt"] + 1) >> 1
         eta = cand["eta"] + cfg["center_eta"]
         phi = cand["phi"] + cfg["center_phi"]
@@ -166,6 +183,20 @@ class Coverage:
             self.bins[f"by_{reason}"] += 1
         self.bins["chs_off_no_pv_kept"] += charged and not cfg["chs_enable"] and not cand["pv"] and not reasons
 
+        # PUPPI stream
+        out_pt = min(16383, pt)
+        pup_class = CLASS_OF_ID[cand["id"]]
+        pup_threshold = cfg["pup_thresholds"][pup_class]
+        self.bins["kept_only_by_pup"] += pup and bool(reasons)
+        self.bins["kept_only_by_main"] += not pup and not reasons
+        self.bins["kept_by_both"] += pup and not reasons
+        self.bins["pup_chs_off_no_pv"] += charged and not cfg["chs_enable"] and not cand["pv"] and not reasons and not pup
+        self.bins[f"pup_{pup_class}_below_threshold"] += out_pt != 0 and out_pt < pup_threshold
+        self.bins[f"pup_{pup_class}_at_threshold_kept"] += out_pt != 0 and out_pt == pup_threshold and pup
+        if not charged and out_pt != 0 and out_pt >= pup_threshold:
+            self.bins["pup_weight_at_threshold_kept"] += cand["weight"] == cfg["pup_weight_threshold"] and pup
+            self.bins["pup_weight_below_threshold_cut"] += cand["weight"] == cfg["pup_weight_threshold"] - 1 and not pup
+
     def check(self, corners):
         required = [
             "by_pt_zero",
@@ -175,6 +206,8 @@ class Coverage:
             "chs_off_no_pv_kept",
         ]
         required += [f"id{pid}_{state}" for pid in range(8) for state in ("kept", "suppressed")]
+        required += ["kept_only_by_pup", "kept_only_by_main", "kept_by_both", "pup_chs_off_no_pv"]
+        required += [f"pup_{name}_below_threshold" for name in CLASSES]
         if corners:
             required += [
                 "pt_saturated",
@@ -187,7 +220,10 @@ class Coverage:
                 "z0_high",
                 "z0_low",
                 "weight_saturated",
+                "pup_weight_at_threshold_kept",
+                "pup_weight_below_threshold_cut",
             ]
+            required += [f"pup_{name}_at_threshold_kept" for name in CLASSES]
         missing = [name for name in required if self.bins[name] == 0]
         assert not missing, f"coverage bins not hit: {missing}"
 
@@ -207,6 +243,7 @@ def expected_outputs(events, initial_cfg):
         if event["desc"]["commit"]:
             active = shadow
         suppressed = 0
+        pup_suppressed = 0
         for slot, lanes in enumerate(event["lanes"]):
             cycle = first + slot
             if slot == WINDOW_SLOTS // 2 and event["shadow_midway"] is not None:
@@ -223,12 +260,14 @@ def expected_outputs(events, initial_cfg):
                     items.append(None)
                     continue
                 word, key, reasons = pack_candidate(cand, active)
-                coverage.sample(cand, active, reasons)
+                pup = puppi_selected(cand, active)
+                coverage.sample(cand, active, reasons, pup)
                 suppressed += bool(reasons)
-                items.append("suppressed" if reasons else (key, word))
+                pup_suppressed += not pup
+                items.append({"main": not reasons, "pup": pup, "key": key, "word": word})
             expect[cycle + PACKER_DEPTH] = {"slot": drive[cycle]["slot"], "items": items}
         final = dict(event["desc"], suppressed=suppressed)
-        finals.append((first + PACKER_DEPTH, first + PACKER_DEPTH + WINDOW_SLOTS - 1, final))
+        finals.append((first + PACKER_DEPTH, first + PACKER_DEPTH + WINDOW_SLOTS - 1, final, pup_suppressed))
         if event["commit_now_after"]:
             # Shadow rewritten and committed at once while nothing is in flight
             shadow = random_cfg(random.Random(event["desc"]["bx"]), 0.5)
@@ -246,6 +285,7 @@ async def run_events(dut, seed, corner_share, count, corners):
     last_cycle = max(max(drive), max(expect)) + 10
 
     assert len(dut.cfg_i) == CFG.width, "cfg_t layout differs from the package"
+    assert len(dut.pup_cfg_i) == PUP_CFG.width, "pup_cfg_t layout differs from the package"
     assert len(dut.lane_i) == NUM_LANES * LANE.width, "lane_t layout differs from the package"
     assert len(dut.item_o) == NUM_LANES * ITEM.width, "sort_item_t layout differs from the package"
 
@@ -258,6 +298,7 @@ async def run_events(dut, seed, corner_share, count, corners):
     dut.desc_i.value = 0
     dut.commit_now_i.value = 0
     dut.cfg_i.value = CFG.pack(initial_cfg)
+    dut.pup_cfg_i.value = pup_cfg_value(initial_cfg)
     for _ in range(3):
         await RisingEdge(dut.clk_i)
     await FallingEdge(dut.clk_i)
@@ -270,8 +311,10 @@ async def run_events(dut, seed, corner_share, count, corners):
 
     event_index = 0
     held_desc = None
+    held_pup_suppressed = None
     errors = []
     checked_items = 0
+    checked_pup = 0
     for cycle in range(last_cycle):
         await RisingEdge(dut.clk_i)
         await ReadOnly()
@@ -279,6 +322,8 @@ async def run_events(dut, seed, corner_share, count, corners):
         slot_out = SLOT.unpack(dut.slot_o.value.to_unsigned())
         items_out = unpack_lanes(dut.item_o.value.to_unsigned(), ITEM, NUM_LANES)
         desc_out = DESC.unpack(dut.desc_o.value.to_unsigned())
+        pup_valid_out = dut.pup_valid_o.value.to_unsigned()
+        pup_suppressed_out = dut.pup_suppressed_o.value.to_unsigned()
 
         expected = expect.get(cycle)
         expected_slot = expected["slot"] if expected else {"active": 0}
@@ -288,19 +333,28 @@ async def run_events(dut, seed, corner_share, count, corners):
             errors.append(f"cycle {cycle}: slot {slot_out}, expected {expected_slot}")
         for lane, item in enumerate(items_out):
             want = expected["items"][lane] if expected else None
+            pup_valid = (pup_valid_out >> lane) & 1
             if want is None:
-                if item["valid"]:
-                    errors.append(f"cycle {cycle} lane {lane}: item from an empty slot {item}")
+                if item["valid"] or pup_valid:
+                    errors.append(f"cycle {cycle} lane {lane}: item from an empty slot {item}, PUPPI {pup_valid}")
                 continue
             checked_items += 1
-            got = (item["key"], item["word"]) if item["valid"] else "suppressed"
-            if got != want:
-                errors.append(f"cycle {cycle} lane {lane}: item {got}, expected {want}")
+            checked_pup += want["pup"]
+            if item["valid"] != want["main"] or pup_valid != want["pup"]:
+                errors.append(
+                    f"cycle {cycle} lane {lane}: kept by main {item['valid']} and PUPPI {pup_valid}, "
+                    f"expected {int(want['main'])} and {int(want['pup'])}"
+                )
+            elif (want["main"] or want["pup"]) and (item["key"], item["word"]) != (want["key"], want["word"]):
+                errors.append(
+                    f"cycle {cycle} lane {lane}: item {(item['key'], item['word'])}, "
+                    f"expected {(want['key'], want['word'])}"
+                )
 
         while event_index < len(finals) and cycle > finals[event_index][1]:
             event_index += 1
         if event_index < len(finals) and cycle >= finals[event_index][0]:
-            first_out, last_out, final = finals[event_index]
+            first_out, last_out, final, pup_final = finals[event_index]
             for name in DESC.unpack(0):
                 if name != "suppressed" and desc_out[name] != final[name]:
                     errors.append(f"cycle {cycle}: desc {name} {desc_out[name]}, expected {final[name]}")
@@ -309,9 +363,12 @@ async def run_events(dut, seed, corner_share, count, corners):
                     errors.append(
                         f"cycle {cycle}: suppressed {desc_out['suppressed']}, expected {final['suppressed']}"
                     )
+                if pup_suppressed_out != pup_final:
+                    errors.append(f"cycle {cycle}: PUPPI suppressed {pup_suppressed_out}, expected {pup_final}")
                 held_desc = desc_out
-        elif held_desc is not None and desc_out != held_desc:
-            errors.append(f"cycle {cycle}: descriptor not held after the last slot")
+                held_pup_suppressed = pup_suppressed_out
+        elif held_desc is not None and (desc_out, pup_suppressed_out) != (held_desc, held_pup_suppressed):
+            errors.append(f"cycle {cycle}: descriptor or PUPPI suppressed count not held after the last slot")
 
         await FallingEdge(dut.clk_i)
         step = drive.get(cycle, {})
@@ -325,6 +382,7 @@ async def run_events(dut, seed, corner_share, count, corners):
             dut.desc_i.value = DESC.pack(step["desc"])
         if "cfg" in step:
             dut.cfg_i.value = CFG.pack(step["cfg"])
+            dut.pup_cfg_i.value = pup_cfg_value(step["cfg"])
         dut.commit_now_i.value = int(step.get("commit_now", False))
 
         if len(errors) > 20:
@@ -332,8 +390,15 @@ async def run_events(dut, seed, corner_share, count, corners):
 
     assert not errors, "\n".join(errors[:20])
     assert checked_items > 1000, f"only {checked_items} candidates checked"
+    assert checked_pup > 200, f"only {checked_pup} PUPPI survivors checked"
     coverage.check(corners)
-    dut._log.info("checked %d candidates in %d events, coverage %s", checked_items, len(events), dict(coverage.bins))
+    dut._log.info(
+        "checked %d candidates (%d PUPPI survivors) in %d events, coverage %s",
+        checked_items,
+        checked_pup,
+        len(events),
+        dict(coverage.bins),
+    )
 
 
 @cocotb.test()
