@@ -15,6 +15,7 @@ module tb_regs
     output logic        [        31:0] prdata_o,
     output logic                       pslverr_o,
     output cfg_t                       cfg_o,
+    output pup_cfg_t                   pup_cfg_o,
     output logic                       commit_pending_o,
     input  logic                       commit_take_i,
     output logic                       commit_now_o,
@@ -25,7 +26,8 @@ module tb_regs
     input  logic        [     BxW-1:0] expected_bx_i,
     input  rx_cnt_t     [NumLinks-1:0] rx_cnt_i,
     input  region_cnt_t [NumLinks-1:0] region_cnt_i,
-    input  event_cnt_t                 event_cnt_i
+    input  event_cnt_t                 event_cnt_i,
+    input  event_cnt_t                 pup_event_cnt_i
 );
 
   // With random initial state the first evaluation can show a clock edge
@@ -51,6 +53,7 @@ module tb_regs
       .prdata_o,
       .pslverr_o,
       .cfg_o,
+      .pup_cfg_o,
       .commit_pending_o,
       .commit_take_i,
       .commit_now_o,
@@ -61,7 +64,8 @@ module tb_regs
       .expected_bx_i,
       .rx_cnt_i,
       .region_cnt_i,
-      .event_cnt_i
+      .event_cnt_i,
+      .pup_event_cnt_i
   );
 
 endmodule

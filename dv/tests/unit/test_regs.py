@@ -76,13 +76,18 @@ EVENT_COUNTERS = [
     "CAND_SUPPRESSED",
     "CAND_TRUNCATED",
     "CAND_EMITTED",
+    "PUP_FRAMES",
+    "PUP_FRAMES_DROPPED",
+    "PUP_CAND_EMITTED",
+    "PUP_CAND_TRUNCATED",
+    "PUP_CAND_SUPPRESSED",
 ]
 
 
 def build_register_map():
     regs = [
         Register(0x000, "ID", "RO", (Field("id", 0, 32, 0x47504643),)),
-        Register(0x004, "VERSION", "RO", (Field("version", 0, 32, 0x00010000),)),
+        Register(0x004, "VERSION", "RO", (Field("version", 0, 32, 0x00010100),)),
         Register(0x008, "CTRL", "RW", (Field("cnt_clear", 0, 1, 0),)),
         Register(0x00C, "COMMIT", "RW", (Field("commit", 0, 1, 0),)),
         Register(
@@ -121,6 +126,9 @@ def build_register_map():
             Register(0x090 + 4 * b, f"PUPPI_MEDIAN[{b}]", "S", (Field("value", 0, 16, 1024),), ("PUPPI_MEDIAN", b))
         )
         regs.append(Register(0x0A0 + 4 * b, f"PUPPI_RMS[{b}]", "S", (Field("value", 0, 16, 512),), ("PUPPI_RMS", b)))
+    regs.append(Register(0x0B0, "PUP_SUPPRESS", "S", (Field("pup_weight_threshold", 16, 9, 16),)))
+    for k, name in enumerate(["HADRON", "ELECTRON", "MUON", "NEUTRAL", "PHOTON"]):
+        regs.append(Register(0x0B4 + 4 * k, f"PUP_THR_{name}", "S", (Field("threshold", 0, 14, 4),)))
     for i in range(16):
         regs.append(Register(0x100 + 4 * i, f"HAD_RES[{i}]", "S", (Field("value", 0, 16, 16 + 8 * i),), ("HAD_RES", i)))
         regs.append(Register(0x140 + 4 * i, f"EM_RES[{i}]", "S", (Field("value", 0, 16, 8 + 4 * i),), ("EM_RES", i)))
@@ -182,9 +190,28 @@ CFG_LAYOUT = (
     + [(f"PUPPI_RMS[{b}]", "value") for b in reversed(range(4))]
 )
 
+# pup_cfg_o fields in declaration order of pup_cfg_t, most significant first
+PUP_CFG_LAYOUT = [
+    ("PUP_SUPPRESS", "pup_weight_threshold"),
+    ("PUP_THR_PHOTON", "threshold"),
+    ("PUP_THR_NEUTRAL", "threshold"),
+    ("PUP_THR_MUON", "threshold"),
+    ("PUP_THR_ELECTRON", "threshold"),
+    ("PUP_THR_HADRON", "threshold"),
+]
+
 
 def field_of(reg_name, field_name):
     return next(f for f in REG[reg_name].fields if f.name == field_name)
+
+
+def settings_bits(layout, values):
+    """Pack register values (by offset) into the fields of a settings port."""
+    bits = 0
+    for reg_name, field_name in layout:
+        f = field_of(reg_name, field_name)
+        bits = bits << f.width | (values[REG[reg_name].offset] >> f.lsb & ((1 << f.width) - 1))
+    return bits
 
 
 def byte_mask(strobe):
@@ -192,7 +219,8 @@ def byte_mask(strobe):
 
 
 # COUNTER INCREMENT PORTS
-# Bit positions follow rx_cnt_t, region_cnt_t and event_cnt_t.
+# Bit positions follow rx_cnt_t, region_cnt_t and event_cnt_t. The PUPPI
+# framer reports on its own event_cnt_t port.
 RX_FIELDS = ["bx_mismatch", "truncated", "overlong", "missing", "framing", "discarded", "overflow"]
 LINK_SOURCE = {
     "BX_MISMATCH": ("rx", "bx_mismatch"),
@@ -216,6 +244,15 @@ EVENT_SOURCE = {
     "CAND_TRUNCATED": "truncated",
     "CAND_EMITTED": "emitted",
 }
+PUP_EVENT_SOURCE = {
+    "PUP_FRAMES": "frame_written",
+    "PUP_FRAMES_DROPPED": "frame_dropped",
+    "PUP_CAND_EMITTED": "emitted",
+    "PUP_CAND_TRUNCATED": "truncated",
+    "PUP_CAND_SUPPRESSED": "suppressed",
+}
+# Counters that count at a frame decision, on the main lane and on the PUPPI lane
+MAIN_FRAME_COUNTERS = ["FRAMES", "FRAMES_DROPPED", "CAND_BUILT", "CAND_SUPPRESSED", "CAND_TRUNCATED", "CAND_EMITTED"]
 EVENT_LAYOUT = [  # most significant first
     ("events", 1),
     ("lock_lost", 1),
@@ -229,7 +266,23 @@ EVENT_LAYOUT = [  # most significant first
 ]
 
 
-def unpack_increments(rx_bits, region_bits, event_bits):
+def unpack_event(bits):
+    event = {}
+    shift = sum(width for _, width in EVENT_LAYOUT)
+    for name, width in EVENT_LAYOUT:
+        shift -= width
+        event[name] = bits >> shift & ((1 << width) - 1)
+    return event
+
+
+def pack_event(**fields):
+    bits = 0
+    for name, width in EVENT_LAYOUT:
+        bits = bits << width | fields.get(name, 0)
+    return bits
+
+
+def unpack_increments(rx_bits, region_bits, event_bits, pup_event_bits):
     """Return the increment of every counter offset for one cycle."""
     amounts = {}
     for n in range(NUM_LINKS):
@@ -238,27 +291,31 @@ def unpack_increments(rx_bits, region_bits, event_bits):
         region = {"accepted": region_bits >> (2 * n + 1) & 1, "outside": region_bits >> (2 * n) & 1}
         for name, (group, source) in LINK_SOURCE.items():
             amounts[REG[f"LINK{n}_{name}"].offset] = rx[source] if group == "rx" else region[source]
-    event = {}
-    shift = sum(width for _, width in EVENT_LAYOUT)
-    for name, width in EVENT_LAYOUT:
-        shift -= width
-        event[name] = event_bits >> shift & ((1 << width) - 1)
+    event = unpack_event(event_bits)
     for name, source in EVENT_SOURCE.items():
         amounts[REG[name].offset] = event[source]
+    pup_event = unpack_event(pup_event_bits)
+    for name, source in PUP_EVENT_SOURCE.items():
+        amounts[REG[name].offset] = pup_event[source]
     amounts[REG["APB_ERRORS"].offset] = 0
     return amounts
 
 
-def random_increments(rng, density):
-    rx = sum(1 << b for b in range(len(RX_FIELDS) * NUM_LINKS) if rng.random() < density)
-    region = sum(1 << b for b in range(2 * NUM_LINKS) if rng.random() < density)
+def random_event(rng, density):
+    """Every field of event_cnt_t, the ones the block must not read included."""
     event = 0
     for name, width in EVENT_LAYOUT:
         value = 0
         if rng.random() < density:
             value = rng.randrange(1, 1 << width)
         event = event << width | value
-    return rx, region, event
+    return event
+
+
+def random_increments(rng, density):
+    rx = sum(1 << b for b in range(len(RX_FIELDS) * NUM_LINKS) if rng.random() < density)
+    region = sum(1 << b for b in range(2 * NUM_LINKS) if rng.random() < density)
+    return rx, region, random_event(rng, density), random_event(rng, density)
 
 
 # REFERENCE MODEL
@@ -304,15 +361,14 @@ class RegisterModel:
         return reg.reset
 
     def cfg_bits(self):
-        value = 0
-        for reg_name, field_name in CFG_LAYOUT:
-            f = field_of(reg_name, field_name)
-            value = value << f.width | (self.shadow[REG[reg_name].offset] >> f.lsb & ((1 << f.width) - 1))
-        return value
+        return settings_bits(CFG_LAYOUT, self.shadow)
+
+    def pup_cfg_bits(self):
+        return settings_bits(PUP_CFG_LAYOUT, self.shadow)
 
     def step(self, s, stats):
         """Advance over the rising edge that ends the sampled cycle s."""
-        amounts = unpack_increments(s.rx, s.region, s.event)
+        amounts = unpack_increments(s.rx, s.region, s.event, s.pup_event)
         clear = False
         commit = False
         if s.psel and s.penable and self.ready:
@@ -343,6 +399,8 @@ class RegisterModel:
         self.in_flight += s.evt_start - s.frame_done
 
         for offset, amount in amounts.items():
+            if amount and not clear and self.counters[offset] + amount > COUNTER_MAX:
+                stats["saturated_increments"] += 1
             if clear:
                 self.counters[offset] = amount
             else:
@@ -350,6 +408,9 @@ class RegisterModel:
         if clear:
             stats["clears"] += 1
             stats["clear_collisions"] += sum(1 for a in amounts.values() if a)
+            main = any(amounts[REG[name].offset] for name in MAIN_FRAME_COUNTERS)
+            pup = any(amounts[REG[name].offset] for name in PUP_EVENT_SOURCE)
+            stats["clear_meets_both_lanes"] += int(main and pup)
         stats["saturated"] += sum(1 for c in self.counters.values() if c == COUNTER_MAX)
         self.ready = True
 
@@ -377,6 +438,7 @@ class Sample:
     rx: int
     region: int
     event: int
+    pup_event: int
 
 
 class Scoreboard:
@@ -387,7 +449,10 @@ class Scoreboard:
         self.model = model
         self.stats = Counter()
         self.default_cfg = RegisterModel().cfg_bits()
+        self.default_pup_cfg = RegisterModel().pup_cfg_bits()
         assert len(dut.cfg_o) == sum(field_of(r, f).width for r, f in CFG_LAYOUT), "cfg_t width"
+        assert len(dut.pup_cfg_o) == sum(field_of(r, f).width for r, f in PUP_CFG_LAYOUT), "pup_cfg_t width"
+        assert len(dut.pup_event_cnt_i) == sum(width for _, width in EVENT_LAYOUT), "event_cnt_t width"
 
     def sample(self):
         d = self.dut
@@ -407,6 +472,7 @@ class Scoreboard:
             rx=value_of(d.rx_cnt_i),
             region=value_of(d.region_cnt_i),
             event=value_of(d.event_cnt_i),
+            pup_event=value_of(d.pup_event_cnt_i),
         )
 
     def expect(self, what, actual, expected):
@@ -425,12 +491,14 @@ class Scoreboard:
                 self.expect("commit_pending_o in reset", value_of(d.commit_pending_o), 0)
                 self.expect("commit_now_o in reset", value_of(d.commit_now_o), 0)
                 self.expect("cfg_o in reset", value_of(d.cfg_o), self.default_cfg)
+                self.expect("pup_cfg_o in reset", value_of(d.pup_cfg_o), self.default_pup_cfg)
                 continue
 
             self.expect("pready_o", value_of(d.pready_o), int(m.ready))
             self.expect("commit_pending_o", value_of(d.commit_pending_o), int(m.pending))
             self.expect("commit_now_o", value_of(d.commit_now_o), int(m.commit_now))
             self.expect("cfg_o", value_of(d.cfg_o), m.cfg_bits())
+            self.expect("pup_cfg_o", value_of(d.pup_cfg_o), m.pup_cfg_bits())
             self.stats["commit_now"] += int(m.commit_now)
 
             s = self.sample()
@@ -473,6 +541,7 @@ class Bench:
             "rx_cnt_i",
             "region_cnt_i",
             "event_cnt_i",
+            "pup_event_cnt_i",
         ):
             getattr(dut, name).value = 0
         bus = ApbBus(
@@ -554,16 +623,18 @@ async def drive_increments(bench, density, stop):
     dut = bench.dut
     while not stop["now"]:
         await RisingEdge(dut.clk_i)
-        rx, region, event = random_increments(bench.rng, density)
+        rx, region, event, pup_event = random_increments(bench.rng, density)
         dut.rx_cnt_i.value = rx
         dut.region_cnt_i.value = region
         dut.event_cnt_i.value = event
+        dut.pup_event_cnt_i.value = pup_event
         if bench.rng.random() < 0.05:
             dut.locked_i.value = bench.rng.getrandbits(1)
             dut.expected_bx_i.value = bench.rng.randrange(3564)
     dut.rx_cnt_i.value = 0
     dut.region_cnt_i.value = 0
     dut.event_cnt_i.value = 0
+    dut.pup_event_cnt_i.value = 0
 
 
 # TESTS
@@ -575,7 +646,7 @@ async def reset_values(dut):
         value = await bench.read(reg.offset)
         assert value == reg.reset, f"{reg.name} reset value 0x{value:08x}, expected 0x{reg.reset:08x}"
     assert await bench.read("ID") == 0x47504643
-    assert await bench.read("VERSION") == 0x00010000
+    assert await bench.read("VERSION") == 0x00010100
     await bench.finish(reads=len(REGISTERS) + 2)
 
 
@@ -768,7 +839,175 @@ async def counters(dut):
     for reg in COUNTER_REGS:
         value = await bench.read(reg.offset)
         assert value == bench.model.counters[reg.offset], reg.name
-    await bench.finish(clears=50, clear_collisions=500, reads=1_500)
+    await bench.finish(clears=50, clear_collisions=500, clear_meets_both_lanes=20, reads=1_500)
+
+
+@cocotb.test()
+async def pup_settings_commit(dut):
+    """The PUPPI settings follow the shadow and commit rules of every other setting."""
+    bench = Bench(dut, 4_000)
+    await bench.start()
+    rng = bench.rng
+    clk = dut.clk_i
+    pup_regs = [r for r in SHADOW_REGS if r.name.startswith("PUP_")]
+    assert len(pup_regs) == 6
+    values = {r.offset: r.reset for r in SHADOW_REGS}
+    errors = 0
+
+    async def write_random(reg):
+        data = rng.getrandbits(32)
+        strobe = rng.randrange(1, 16)
+        await bench.write(reg.offset, data, strobe)
+        keep = byte_mask(strobe)
+        values[reg.offset] = ((values[reg.offset] & ~keep) | (data & keep)) & reg.mask
+
+    # New PUPPI settings and one main setting, then a commit with an event in flight
+    for reg in pup_regs:
+        await write_random(reg)
+    await write_random(REG["THR_MUON"])
+    committed_pup = settings_bits(PUP_CFG_LAYOUT, values)
+    committed = settings_bits(CFG_LAYOUT, values)
+    assert committed_pup != settings_bits(PUP_CFG_LAYOUT, {r.offset: r.reset for r in SHADOW_REGS})
+    await bench.pulse(evt_start_i=1)
+    await bench.write("COMMIT", 1)
+
+    # Refused while busy, the shadow keeps the committed content
+    for reg in pup_regs:
+        await bench.write(reg.offset, rng.getrandbits(32), rng.randrange(1, 16), error=True)
+        errors += 1
+    for reg in pup_regs:
+        assert await bench.read(reg.offset) == values[reg.offset], reg.name
+
+    # The token's event sees the content of the COMMIT write on both ports
+    await RisingEdge(clk)
+    dut.commit_take_i.value = 1
+    await FallingEdge(clk)
+    await ReadOnly()
+    assert value_of(dut.pup_cfg_o) == committed_pup, "pup_cfg_o at the token"
+    assert value_of(dut.cfg_o) == committed, "cfg_o at the token"
+    await RisingEdge(clk)
+    dut.commit_take_i.value = 0
+    dut.evt_start_i.value = 1
+    await RisingEdge(clk)
+    dut.evt_start_i.value = 0
+
+    # Held until the token's frame decision, whatever the earlier frame does
+    await bench.pulse(frame_done_i=1)
+    await bench.write("PUP_THR_MUON", 0x1234, error=True)
+    errors += 1
+    await FallingEdge(clk)
+    await ReadOnly()
+    assert value_of(dut.pup_cfg_o) == committed_pup, "pup_cfg_o after an earlier frame"
+    await bench.pulse(frame_done_i=1, frame_commit_i=1)
+    assert await bench.read("STATUS") == 0
+
+    # Accepted again, then an immediate commit
+    for reg in pup_regs:
+        await write_random(reg)
+    committed_pup = settings_bits(PUP_CFG_LAYOUT, values)
+    await bench.write("COMMIT", 1)
+    for _ in range(4):
+        await FallingEdge(clk)
+        await ReadOnly()
+        if value_of(dut.commit_now_o):
+            break
+    assert value_of(dut.commit_now_o) == 1, "commit_now_o with nothing in flight"
+    assert value_of(dut.pup_cfg_o) == committed_pup, "pup_cfg_o at commit_now_o"
+
+    assert await bench.read("APB_ERRORS") == errors
+    await bench.finish(commit_now=1, errors=errors)
+
+
+async def ctrl_clear_with(bench, event, pup_event):
+    """CTRL.CNT_CLEAR written by hand, with both framers reporting in its access phase."""
+    dut = bench.dut
+    await RisingEdge(dut.clk_i)
+    dut.psel_i.value = 1
+    dut.penable_i.value = 0
+    dut.pwrite_i.value = 1
+    dut.paddr_i.value = REG["CTRL"].offset
+    dut.pwdata_i.value = 1
+    dut.pstrb_i.value = 0xF
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    dut.event_cnt_i.value = event
+    dut.pup_event_cnt_i.value = pup_event
+    await RisingEdge(dut.clk_i)
+    dut.psel_i.value = 0
+    dut.penable_i.value = 0
+    dut.pwrite_i.value = 0
+    dut.event_cnt_i.value = 0
+    dut.pup_event_cnt_i.value = 0
+
+
+@cocotb.test()
+async def clear_meets_both_lanes(dut):
+    """A clear in the cycle both lanes decide a frame leaves every increment of that cycle."""
+    bench = Bench(dut, 3_000)
+    await bench.start()
+    rng = bench.rng
+
+    cases = [
+        ({"frame_written": 1}, {"frame_dropped": 1}),
+        ({"frame_dropped": 1}, {"frame_written": 1}),
+        ({"frame_written": 1}, {"frame_written": 1}),
+    ]
+    for main, pup in cases:
+        # Counts before the clear, from both lanes
+        for _ in range(rng.randrange(3, 8)):
+            await bench.pulse(
+                event_cnt_i=pack_event(frame_written=1, built=60, suppressed=10, truncated=4, emitted=46),
+                pup_event_cnt_i=pack_event(frame_written=1, built=60, suppressed=14, emitted=46),
+            )
+        for fields in (main, pup):
+            fields.update(built=rng.randrange(1, 73), suppressed=rng.randrange(1, 73))
+            fields.update(truncated=rng.randrange(1, 30), emitted=rng.randrange(1, 47))
+        await ctrl_clear_with(bench, pack_event(**main), pack_event(**pup))
+
+        expected = {name: main.get(source, 0) for name, source in EVENT_SOURCE.items()}
+        expected.update({name: pup.get(source, 0) for name, source in PUP_EVENT_SOURCE.items()})
+        expected["APB_ERRORS"] = 0
+        for name in EVENT_COUNTERS:
+            value = await bench.read(name)
+            assert value == expected[name], f"{name} after the clear: {value}, expected {expected[name]}"
+    await bench.finish(clears=3, clear_meets_both_lanes=3)
+
+
+@cocotb.test()
+async def event_counters_saturate(dut):
+    """Event counters preset near the top through the hierarchy, so that every one saturates."""
+    bench = Bench(dut, 6_000)
+    await bench.start()
+    rng = bench.rng
+    clk = dut.clk_i
+
+    # Preset between two cycles, so the model and the counters start from the same value
+    await RisingEdge(clk)
+    for k, name in enumerate(EVENT_COUNTERS):
+        value = COUNTER_MAX - (2 if name == "APB_ERRORS" else rng.randrange(1, 200))
+        dut.u_regs.gen_event[k].u_counter.count_q.value = value
+        bench.model.counters[REG[name].offset] = value
+
+    stop = {"now": False}
+    task = cocotb.start_soon(drive_increments(bench, 0.9, stop))
+    for _ in range(500):
+        if rng.random() < 0.02:
+            await bench.read(rng.choice(UNMAPPED))
+        else:
+            await bench.read(rng.choice(EVENT_COUNTERS))
+    stop["now"] = True
+    await task
+    await bench.idle(2)
+    for name in EVENT_COUNTERS:
+        assert await bench.read(name) == COUNTER_MAX, f"{name} did not saturate"
+
+    # A clear from saturation keeps only its own cycle's increment
+    await ctrl_clear_with(bench, pack_event(frame_written=1, emitted=5), pack_event(frame_dropped=1, suppressed=9))
+    assert await bench.read("FRAMES") == 1
+    assert await bench.read("PUP_FRAMES_DROPPED") == 1
+    assert await bench.read("PUP_CAND_SUPPRESSED") == 9
+    assert await bench.read("PUP_FRAMES") == 0
+    await bench.finish(saturated_increments=1_000, clears=1)
 
 
 @cocotb.test()
@@ -909,6 +1148,9 @@ REGS_TESTS = [
     "commit_immediate",
     "commit_deferred",
     "counters",
+    "pup_settings_commit",
+    "clear_meets_both_lanes",
+    "event_counters_saturate",
     "first_cycle_after_reset",
     "reset_during_traffic",
 ]
