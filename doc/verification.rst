@@ -9,9 +9,13 @@ predicts every frame word, every drop decision, every counter and every APB
 response it can know from the specification. Where the model and the RTL
 disagree, the specification decides which one is fixed.
 
-Independent checks run beside the model on every frame: the CRC through
-``zlib.crc32``, the order through ``numpy.lexsort`` on pt and id, the tags and
-zero fields, and conservation (emitted + truncated + suppressed = built).
+Independent checks run beside the model on every frame of both lanes: the
+CRC through ``zlib.crc32``, the order through ``numpy.lexsort`` on pt and id,
+the tags and zero fields, and conservation per stream (emitted + truncated +
+suppressed = built). On the PUPPI lane every emitted word is also checked
+against the selection (its class threshold, the PV bit of a charged word, the
+weight field of a neutral), and the header must carry the crossing number,
+built count and flags of the main frame of the same event.
 
 The hardest units have testbenches of their own, with expected values from
 the model or from small Python references written from the specification.
@@ -33,8 +37,14 @@ Test levels
        edges, drop rule, register rules, linking and claim ties, the track
        sums and the resolution cut worked by hand, the PUPPI tables and alpha
        against floating point, and every candidate of generated events
-       against a second, brute-force reference of the rules. Pure Python,
-       seconds.
+       against a second, brute-force reference of the rules. The PUPPI
+       stream is checked the same way: its selection and order against a
+       brute-force reference under five settings, truncation at 46, an event
+       worked by hand in which the two streams suppress different candidates
+       (1 on the main lane and 2 on the PUPPI lane), the PUPPI frame CRC
+       against zlib, each lane dropping on its own transfers, the ``PUP_``
+       registers under the commit rule and the ``PUP_`` counters with the
+       clear. Pure Python, seconds.
    * - Unit
      - ``test_cadence`` and ``test_link_rx`` (cadence and receivers cycle by
        cycle), ``test_regionizer``, ``test_regs`` (through cocotbext-apb, plus a
@@ -53,9 +63,12 @@ Test levels
        passing the same stimulus. It takes about 25 s with one worker.
    * - Top level
      - ``dv/tests/top``: cocotbext-axi sources on the four links with cycle
-       control, a cocotbext-axi sink as the serializer model with pause
-       patterns, cocotbext-apb as master, the model and the independent checks
-       on every run.
+       control, a cocotbext-axi sink on each output lane as the serializer
+       model with pause patterns of its own, cocotbext-apb as master, the
+       model and the independent checks on every run. Every test checks both
+       lanes bit for bit, the latency of 256 on each lane that was always
+       ready, both lanes' counters and ``pup_tvalid_o`` low in reset, so a
+       test written for the main lane checks the PUPPI lane as well.
    * - Structure
      - ``test_flop_outputs`` elaborates every layout block, the cadence and
        the assembly alone in Yosys and traces each output bit back through
@@ -722,8 +735,11 @@ suite.
        specification gives no cycle for them. Tests read counters after the
        pipeline has drained.
    * - Output word timing under backpressure
-     - The model predicts drop decisions from the observed transfers but not
-       the cycle of each word while the lane is stalled.
+     - The model predicts the drop decisions of each lane from that lane's
+       observed transfers but not the cycle of each word while the lane is
+       stalled. A lane whose pause was set at any time in a run (with
+       ``set_out_pause`` and ``lane_always_ready=False``, or with
+       ``set_pup_pause``) has no latency check in that run.
    * - Waived fault M31
      - In the neutral pass, the reset value of the cut-stage photon flag is
        read only together with the cut-stage slot flag, which is reset in the
