@@ -54,7 +54,9 @@ ifneq ($(BLOCK),)
 export SYNTH_HIERARCHICAL = 0
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export CORE_UTILIZATION ?= 45
+# A unit whose pins need more perimeter than 45% gives gets its own figure
+GPF_UTILIZATION_gpf_puppi_vertex = 30
+export CORE_UTILIZATION ?= $(or $(GPF_UTILIZATION_$(BLOCK)),45)
 export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP = 1
 export PRE_FLOORPLAN_TCL = $(GPF_ROOT)/syn/unbuffered_reset.tcl
