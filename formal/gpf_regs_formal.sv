@@ -16,11 +16,20 @@ module gpf_regs_formal #(
     input logic                 [     gpf_pkg::BxW-1:0] expected_bx_i,
     input gpf_pkg::rx_cnt_t     [gpf_pkg::NumLinks-1:0] rx_cnt_i,
     input gpf_pkg::region_cnt_t [gpf_pkg::NumLinks-1:0] region_cnt_i,
-    input gpf_pkg::event_cnt_t                          event_cnt_i
+    input gpf_pkg::event_cnt_t                          event_cnt_i,
+    input gpf_pkg::event_cnt_t                          pup_event_cnt_i
 );
 
   import gpf_pkg::cfg_t;
   import gpf_pkg::cfg_default;
+  import gpf_pkg::pup_cfg_t;
+  import gpf_pkg::pup_cfg_default;
+
+  // Both settings ports, compared as one
+  typedef struct packed {
+    cfg_t     main;
+    pup_cfg_t pup;
+  } settings_t;
 
   localparam int unsigned CountW = $clog2(MaxInFlight + 1);
 
@@ -114,8 +123,12 @@ module gpf_regs_formal #(
   // DESIGN
   logic pslverr;
   logic [31:0] prdata;
-  cfg_t cfg;
+  cfg_t main_cfg;
+  pup_cfg_t pup_cfg;
+  settings_t cfg;
   logic commit_now;
+
+  assign cfg = {main_cfg, pup_cfg};
 
   gpf_regs u_regs (
       .clk_i           (clk_i),
@@ -130,7 +143,8 @@ module gpf_regs_formal #(
       .pready_o        (pready),
       .prdata_o        (prdata),
       .pslverr_o       (pslverr),
-      .cfg_o           (cfg),
+      .cfg_o           (main_cfg),
+      .pup_cfg_o       (pup_cfg),
       .commit_pending_o(pending),
       .commit_take_i   (take),
       .commit_now_o    (commit_now),
@@ -141,7 +155,8 @@ module gpf_regs_formal #(
       .expected_bx_i   (expected_bx_i),
       .rx_cnt_i        (rx_cnt_i),
       .region_cnt_i    (region_cnt_i),
-      .event_cnt_i     (event_cnt_i)
+      .event_cnt_i     (event_cnt_i),
+      .pup_event_cnt_i (pup_event_cnt_i)
   );
 
   // ADDRESS DECODE
@@ -161,7 +176,7 @@ module gpf_regs_formal #(
   assign write = access && pwrite_i;
 
   assign commit_word = page == 4'h0 && word == 6'h03;
-  assign shadow_word = (page == 4'h0 && word >= 6'h10 && word <= 6'h2B && word != 6'h23)
+  assign shadow_word = (page == 4'h0 && word >= 6'h10 && word <= 6'h31 && word != 6'h23)
                        || (page == 4'h1 && word <= 6'h1F);
   assign status_read = access && !pwrite_i && page == 4'h0 && word == 6'h04;
 
@@ -190,14 +205,14 @@ module gpf_regs_formal #(
   // SHADOW SNAPSHOTS
   // The snapshot of the latest COMMIT write, the one before it, and the age of
   // the latest in cycles, saturating at 2.
-  cfg_t       snap_q;
-  cfg_t       prev_snap_q;
+  settings_t snap_q;
+  settings_t prev_snap_q;
   logic [1:0] age_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      snap_q      <= cfg_default();
-      prev_snap_q <= cfg_default();
+      snap_q      <= {cfg_default(), pup_cfg_default()};
+      prev_snap_q <= {cfg_default(), pup_cfg_default()};
       age_q       <= 2'd2;
     end else if (commit_write) begin
       snap_q      <= cfg;
@@ -211,23 +226,23 @@ module gpf_regs_formal #(
   // ACTIVE COPY
   // Loaded at the start of the token's event and by the immediate commit, as
   // every unit does at its own stage.
-  cfg_t active_q;
-  cfg_t event_cfg;
-  cfg_t expected_cfg;
+  settings_t active_q;
+  settings_t event_cfg;
+  settings_t expected_cfg;
 
   assign event_cfg    = token_start_q ? cfg : active_q;
   assign expected_cfg = age_q == 2'd2 ? snap_q : prev_snap_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      active_q <= cfg_default();
+      active_q <= {cfg_default(), pup_cfg_default()};
     end else if (commit_now || (evt_start_q && token_start_q)) begin
       active_q <= cfg;
     end
   end
 
   // PREVIOUS CYCLE
-  cfg_t cfg_prev_q;
+  settings_t cfg_prev_q;
   logic write_q;
   logic write_busy_q;
 
