@@ -269,15 +269,60 @@ geometry.
 gpf_regs
 ~~~~~~~~
 
-APB4 slave ports as at the top level, ``cfg_o`` (the shadow, ``cfg_t``),
-``commit_pending_o``, ``commit_take_i``, ``commit_now_o``, ``evt_start_i``,
-``frame_done_i`` and ``frame_commit_i`` (a frame was written or dropped, and
-whether its event carried the token), ``locked_i``, ``expected_bx_i``,
-``rx_cnt_i``, ``region_cnt_i`` and ``event_cnt_i`` (``event_cnt_t``).
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - APB4 slave ports
+     -
+     - As at the top level
+   * - ``cfg_o``
+     - ``cfg_t``
+     - Shadow of the main settings
+   * - ``pup_cfg_o``
+     - ``pup_cfg_t``
+     - Shadow of the PUPPI stream settings (``PUP_SUPPRESS``, ``PUP_THR_*``)
+   * - ``commit_pending_o``, ``commit_take_i``, ``commit_now_o``
+     -
+     - Commit token, handed over by the cadence
+   * - ``evt_start_i``
+     -
+     - Event cycle 0 of every event
+   * - ``frame_done_i``, ``frame_commit_i``
+     -
+     - The main framer wrote or dropped a frame, and whether its event carried
+       the token
+   * - ``locked_i``, ``expected_bx_i``
+     -
+     - ``STATUS.LOCKED`` and ``EXPECTED_BX``
+   * - ``rx_cnt_i``, ``region_cnt_i``
+     - ``rx_cnt_t``, ``region_cnt_t``, one per link
+     - Link counter increments
+   * - ``event_cnt_i``
+     - ``event_cnt_t``
+     - Event counter increments, with the frame counts of the main framer
+   * - ``pup_event_cnt_i``
+     - ``event_cnt_t``
+     - Frame counts of the PUPPI framer
 
 The block counts events in flight (``evt_start_i`` up, ``frame_done_i`` down).
 ``commit_now_o`` pulses when a commit is pending, no event is in flight and
 ``commit_take_i`` is low.
+
+The PUPPI settings are a second shadow with the same write, refusal and freeze
+rules, so ``pup_cfg_o`` holds the content at the ``COMMIT`` write for as long
+as ``cfg_o`` does. The unit that applies the PUPPI selection loads its active
+copy from it with the token, as for ``cfg_o``.
+
+The PUPPI framer reports on ``pup_event_cnt_i``. Its ``frame_written``,
+``frame_dropped``, ``emitted``, ``truncated`` and ``suppressed`` fields feed the
+five ``PUP_`` counters (event page words 10 to 14), which clear with the
+others, and the remaining fields are not read. Only the main framer's decision
+counts the event out of flight and releases the frozen shadow. Both framers
+decide in the same cycle, so a dropped PUPPI frame leaves ``COMMIT_BUSY`` as it
+is.
 
 gpf_pf_arbiter
 ~~~~~~~~~~~~~~
