@@ -1,4 +1,5 @@
 import itertools
+import os
 import random
 import zlib
 
@@ -20,8 +21,11 @@ FRAME_WORDS = 48
 SLOTS = 46
 BUFFER_WORDS = 96
 NUM_INDEX = 72
-HEADER_TAG = 0xA5
-TRAILER_TAG = 0x5A
+
+# Header and trailer tags of the main frame and of the PUPPI frame
+TAGS = {"main": (0xA5, 0x5A), "puppi": (0xC3, 0x3C)}
+STREAM = os.environ.get("GPF_FRAMER_STREAM", "main")
+HEADER_TAG, TRAILER_TAG = TAGS[STREAM]
 
 # See test_sorter.py: random initial values give a clock edge at time zero.
 TIME_ZERO_PLUSARGS = ["+verilator+rand+reset+1"]
@@ -40,6 +44,8 @@ class EventData:
         self.truncated = rng.randrange(72 - SLOTS + 1) if self.kept == SLOTS else 0
         self.suppressed = rng.randrange(72 - self.kept - self.truncated + 1)
         self.built = self.kept + self.truncated + self.suppressed
+        # The descriptor's own count belongs to the other stream and must not reach this frame
+        self.desc_suppressed = rng.randrange(128)
         self.bx = rng.randrange(3564)
         self.flags = [rng.randrange(32) if rng.random() < 0.3 else 0 for _ in range(4)]
         self.vtx_missing = rng.randrange(2)
@@ -63,7 +69,7 @@ class EventData:
             | (self.commit << 16)
             | (self.set << 14)
             | (self.built << 7)
-            | self.suppressed
+            | self.desc_suppressed
         )
 
     def frame(self, dropped):
@@ -89,6 +95,7 @@ class Bench:
     def __init__(self, dut):
         self.dut = dut
         self.sink = AxiStreamSink(LaneBus.from_prefix(dut, "out"), dut.clk_i, dut.rst_ni, reset_active_level=False)
+        self.junk = random.Random(3)  # suppressed_i outside the descriptor cycle
 
     async def reset(self):
         dut = self.dut
@@ -102,6 +109,7 @@ class Bench:
         dut.drain_truncated_i.value = 0
         dut.desc_valid_i.value = 0
         dut.desc_i.value = 0
+        dut.suppressed_i.value = 0
         await ClockCycles(dut.clk_i, 3)
         await FallingEdge(dut.clk_i)
         assert int(dut.out_tvalid_o.value) == 0, "tvalid high in reset"
@@ -207,10 +215,12 @@ class Bench:
             # INPUT DRIVE
             desc_valid = 0
             drain = None
+            dut.suppressed_i.value = self.junk.getrandbits(7)
             for k, event in enumerate(events):
                 if cycle == base[k] + DESC_CYCLE:
                     desc_valid = 1
                     dut.desc_i.value = event.desc_value()
+                    dut.suppressed_i.value = event.suppressed
                     for key in [key for key in store if key[0] == event.set]:
                         del store[key]
                     for index, word in zip(event.indices, event.words):
@@ -333,6 +343,23 @@ def test_framer():
         sources=["rtl/gpf_pkg.sv", "rtl/gpf_ram_1r1w.sv", "rtl/gpf_framer.sv"],
         build_args=["-j", "2"],
         plusargs=TIME_ZERO_PLUSARGS,
+        extra_env={"GPF_FRAMER_STREAM": "main"},
+    )
+
+
+def test_framer_puppi_tags():
+    """The same tests on a framer built with the PUPPI frame's tags."""
+    header, trailer = TAGS["puppi"]
+    run_cocotb(
+        name="back/unit_framer_puppi",
+        toplevel="gpf_framer",
+        test_module="test_framer",
+        filelist=None,
+        sources=["rtl/gpf_pkg.sv", "rtl/gpf_ram_1r1w.sv", "rtl/gpf_framer.sv"],
+        parameters={"HeaderTag": header, "TrailerTag": trailer},
+        build_args=["-j", "2"],
+        plusargs=TIME_ZERO_PLUSARGS,
+        extra_env={"GPF_FRAMER_STREAM": "puppi"},
     )
 
 
@@ -353,4 +380,5 @@ def test_framer_macro():
         defines={"GPF_MACRO_RAM": 1},
         build_args=["-j", "2"],
         plusargs=TIME_ZERO_PLUSARGS,
+        extra_env={"GPF_FRAMER_STREAM": "main"},
     )
