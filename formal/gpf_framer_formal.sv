@@ -6,7 +6,9 @@ module gpf_framer_formal #(
     parameter int unsigned ReadLatency = 2,
     parameter int unsigned DecisionDelay = 4,
     parameter int unsigned Cadence = 6,
-    parameter bit Backpressure = 1'b0
+    parameter bit Backpressure = 1'b0,
+    parameter logic [7:0] HeaderTag = gpf_pkg::HeaderTag,
+    parameter logic [7:0] TrailerTag = gpf_pkg::TrailerTag
 ) (
     input logic                                     clk_i,
     input logic                                     event_i,
@@ -15,6 +17,7 @@ module gpf_framer_formal #(
     input logic               [gpf_pkg::IndexW-1:0] index_i,
     input logic                                     desc_valid_i,
     input gpf_pkg::evt_desc_t                       desc_i,
+    input logic               [gpf_pkg::CountW-1:0] suppressed_i,
     input logic               [ gpf_pkg::WordW-1:0] word_i,
     input logic                                     ready_i
 );
@@ -132,7 +135,9 @@ module gpf_framer_formal #(
       .Slots        (Slots),
       .CountW       (CountW),
       .ReadLatency  (ReadLatency),
-      .DecisionDelay(DecisionDelay)
+      .DecisionDelay(DecisionDelay),
+      .HeaderTag    (HeaderTag),
+      .TrailerTag   (TrailerTag)
   ) u_framer (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -144,6 +149,7 @@ module gpf_framer_formal #(
       .drain_truncated_i(truncated_i),
       .desc_valid_i     (desc_valid),
       .desc_i           (desc_i),
+      .suppressed_i     (suppressed_i),
       .word_read_o      (word_read),
       .word_index_o     (word_index),
       .word_set_o       (word_set),
@@ -210,8 +216,8 @@ module gpf_framer_formal #(
       // whole frames on the lane
       if (tvalid) begin
         assert (tlast == (lane_word_q == WordIndexW'(FrameWords - 1)));
-        if (lane_word_q == '0) assert (tdata[WordW-1-:8] == gpf_pkg::HeaderTag);
-        if (tlast) assert (tdata[31:24] == gpf_pkg::TrailerTag);
+        if (lane_word_q == '0) assert (tdata[WordW-1-:8] == HeaderTag);
+        if (tlast) assert (tdata[31:24] == TrailerTag);
       end
 
       // written or dropped whole, and no word beyond those written
