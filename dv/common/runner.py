@@ -19,6 +19,12 @@ CLOCK_PERIOD_PS = 3125
 
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
+# Checkers bound into a unit, compiled into every build that holds the unit
+CHECKERS = {
+    "gpf_link_rx.sv": REPO / "dv" / "tests" / "checks" / "gpf_link_rx_checks.sv",
+    "gpf_regs.sv": REPO / "dv" / "tests" / "checks" / "gpf_regs_checks.sv",
+}
+
 
 def repo_path(path):
     path = Path(path)
@@ -116,6 +122,10 @@ def run_cocotb(
             raise FileNotFoundError(f"source {source} does not exist")
         if source not in all_sources:
             all_sources.append(source)
+    for source in list(all_sources):
+        checker = CHECKERS.get(source.name)
+        if checker is not None and checker not in all_sources:
+            all_sources.append(checker)
 
     args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
     if random_init:

@@ -1,0 +1,113 @@
+// Shadow and event configuration against the content at the COMMIT write, bound into gpf_regs.
+module gpf_regs_checks
+  import gpf_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic [11:0] paddr_i,
+    input logic        psel_i,
+    input logic        penable_i,
+    input logic        pwrite_i,
+    input logic [31:0] pwdata_i,
+    input logic [ 3:0] pstrb_i,
+    input logic        pready_o,
+    input cfg_t        cfg_o,
+    input logic        commit_take_i,
+    input logic        commit_now_o,
+    input logic        evt_start_i,
+    input logic        frame_done_i,
+    input logic        frame_commit_i
+);
+
+  `include "gpf_assert.svh"
+
+  localparam logic [9:0] CommitWord = 10'h003;  // COMMIT at 0x00C
+  localparam int unsigned InFlightW = 4;
+  localparam logic [1:0] AgeSettled = 2'd2;
+
+  logic unused_bits;
+
+  assign unused_bits = ^{paddr_i[1:0], pwdata_i[31:1], pstrb_i[3:1]};
+
+  `GPF_CHECK_RESET(check_rst_n)
+
+  // COMMIT RULES
+  // Kept apart from the state of the block, so that a COMMIT write the block
+  // ignores still opens a commit here.
+  logic                 commit_write;
+  logic                 apply_now;
+  logic                 open_q;  // waiting for a token
+  logic                 busy_q;
+  logic                 now_q;
+  logic [InFlightW-1:0] in_flight_q;
+
+  assign commit_write = psel_i && penable_i && pready_o && pwrite_i && paddr_i[11:2] == CommitWord &&
+                        pstrb_i[0] && pwdata_i[0] && !busy_q;
+  assign apply_now = open_q && !commit_take_i && in_flight_q == '0 && !evt_start_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q      <= 1'b0;
+      busy_q      <= 1'b0;
+      now_q       <= 1'b0;
+      in_flight_q <= '0;
+    end else begin
+      open_q      <= commit_write || (open_q && !commit_take_i && !apply_now);
+      busy_q      <= commit_write || (busy_q && !(frame_done_i && frame_commit_i) && !apply_now);
+      now_q       <= apply_now;
+      in_flight_q <= in_flight_q + InFlightW'(evt_start_i) - InFlightW'(frame_done_i);
+    end
+  end
+
+  // CONTENT AT THE COMMIT WRITES
+  // The latest and the one before it, with the age of the latest in cycles up
+  // to AgeSettled.
+  cfg_t       committed_q;
+  cfg_t       previous_q;
+  logic [1:0] age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= cfg_default();
+      previous_q  <= cfg_default();
+      age_q       <= AgeSettled;
+    end else if (commit_write) begin
+      committed_q <= cfg_o;
+      previous_q  <= committed_q;
+      age_q       <= 2'd1;
+    end else if (age_q != AgeSettled) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
+  // ACTIVE COPY
+  // Loaded as every unit loads its own, at the start of the event after a
+  // take and on commit_now_o.
+  logic token_q;
+  logic token_start;
+  cfg_t active_q;
+  cfg_t event_cfg;
+  cfg_t expected_cfg;
+
+  assign token_start  = evt_start_i && token_q;
+  assign event_cfg    = token_start ? cfg_o : active_q;
+  assign expected_cfg = age_q == AgeSettled ? committed_q : previous_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_q  <= 1'b0;
+      active_q <= cfg_default();
+    end else begin
+      token_q <= commit_take_i || (token_q && !evt_start_i);
+      if (commit_now_o || token_start) active_q <= cfg_o;
+    end
+  end
+
+  // ASSERTIONS
+  `GPF_ASSERT(ShadowAtCommit, !(busy_q || now_q || commit_now_o) || cfg_o == committed_q, clk_i,
+              check_rst_n)
+  `GPF_ASSERT(EventConfigAtStart, !evt_start_i || event_cfg == expected_cfg, clk_i, check_rst_n)
+
+endmodule
+
+bind gpf_regs gpf_regs_checks u_checks (.*);
