@@ -4,13 +4,23 @@ from pathlib import Path
 
 import cocotb
 import pytest
+from cocotb.triggers import RisingEdge
 
 from common import runner
-from common.runner import REPO, run_cocotb
+from common.runner import REPO, run_cocotb, start_clock, watchdog
 from test_cadence import CADENCE, NUM_LINKS, Stimulus, build_front, grid_events, run_front
+from test_regs import REG, arm_reset
 
 HERE = Path(__file__).parent
+FRONT_RTL = ["gpf_pkg.sv", "gpf_cadence.sv", "gpf_link_rx.sv"]
+REGS_RTL = ["gpf_pkg.sv", "gpf_counter.sv", "gpf_regs.sv"]
+REGS_TESTS = ["shadow_write_after_commit", "event_after_immediate_commit"]
+ERROR_LIMIT = 1000
 
+# Every link takes its headers and objects in the same cycles, so all four report together
+LINK_CHECK = r"tb_gpf_front\.g_link\[\d\]\.u_link_rx\.u_checks\.{}"
+
+# FAULTS
 # Parity 1 takes the missing flag whenever parity 0 is missing
 FLAG_FAULT = (
     "rtl/gpf_link_rx.sv",
@@ -18,8 +28,36 @@ FLAG_FAULT = (
     "flags_q          <= flags_base | flags_set | {flags_set[0] & 5'b01000, 5'b00000};",
 )
 
+# The header view shows the crossing number one stage late
+HEADER_FAULT = (
+    "rtl/gpf_link_rx.sv",
+    "assign hdr_bx_o    = stage_a_data_q[BxW-1:0];",
+    "assign hdr_bx_o    = stage_b_data_q[BxW-1:0];",
+)
 
-# STIMULUS
+# A kept object carries the word of the beat after it
+OBJECT_FAULT = (
+    "rtl/gpf_link_rx.sv",
+    "obj_data_o <= stage_b_data_q;",
+    "obj_data_o <= stage_a_data_q;",
+)
+
+# COMMIT takes bit 1, so writing 1 commits nothing and the shadow stays open
+COMMIT_FAULT = (
+    "rtl/gpf_regs.sv",
+    "assign commit_write = write_ok & commit_select & pstrb_i[0] & pwdata_i[0];",
+    "assign commit_write = write_ok & commit_select & pstrb_i[0] & pwdata_i[1];",
+)
+
+# A commit applies at once only with events in flight, so it never does when idle
+IMMEDIATE_FAULT = (
+    "rtl/gpf_regs.sv",
+    "assign event_active = (in_flight_q != '0) | evt_start_i;",
+    "assign event_active = (in_flight_q == '0) | evt_start_i;",
+)
+
+
+# FRONT STIMULUS
 @cocotb.test()
 async def missing_headers(dut):
     # Link 0 sends no header in two events of opposite parity, and each follows an event it
@@ -32,7 +70,79 @@ async def missing_headers(dut):
     await run_front(dut, stim, 20 + 11 * CADENCE)
 
 
-# FAULTS
+# REGISTER STIMULUS
+# The accesses are driven by hand and their responses are not checked, so a
+# faulted copy runs on until an assertion stops it.
+async def start_regs(dut):
+    for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i", "pprot_i",
+                 "commit_take_i", "evt_start_i", "frame_done_i", "frame_commit_i", "locked_i",
+                 "expected_bx_i", "rx_cnt_i", "region_cnt_i", "event_cnt_i"):
+        getattr(dut, name).value = 0
+    await arm_reset(dut)
+    start_clock(dut.clk_i)
+    cocotb.start_soon(watchdog(dut.clk_i, 1_000))
+    for _ in range(4):
+        await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await RisingEdge(dut.clk_i)
+
+
+async def write(dut, name, data):
+    dut.paddr_i.value = REG[name].offset
+    dut.pwdata_i.value = data
+    dut.pstrb_i.value = 0xF
+    dut.pwrite_i.value = 1
+    dut.psel_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.psel_i.value = 0
+    dut.penable_i.value = 0
+    dut.pwrite_i.value = 0
+
+
+async def pulse(dut, **inputs):
+    for name, value in inputs.items():
+        getattr(dut, name).value = value
+    await RisingEdge(dut.clk_i)
+    for name in inputs:
+        getattr(dut, name).value = 0
+
+
+async def idle(dut, cycles):
+    for _ in range(cycles):
+        await RisingEdge(dut.clk_i)
+
+
+@cocotb.test()
+async def shadow_write_after_commit(dut):
+    # A shadow write while the commit waits for its token is refused
+    await start_regs(dut)
+    await write(dut, "REGION_CENTER", 0x0123_0456)
+    await pulse(dut, evt_start_i=1)
+    await write(dut, "COMMIT", 1)
+    await write(dut, "REGION_CENTER", 0x0000_0001)
+    await idle(dut, 3)
+    await pulse(dut, commit_take_i=1)
+    await pulse(dut, evt_start_i=1)
+    await pulse(dut, frame_done_i=1)
+    await pulse(dut, frame_done_i=1, frame_commit_i=1)
+    await idle(dut, 4)
+
+
+@cocotb.test()
+async def event_after_immediate_commit(dut):
+    # With nothing in flight the commit applies at once, before the next event starts
+    await start_regs(dut)
+    await write(dut, "THR_HADRON", 9)
+    await write(dut, "COMMIT", 1)
+    await idle(dut, 4)
+    await pulse(dut, evt_start_i=1)
+    await pulse(dut, frame_done_i=1)
+    await idle(dut, 4)
+
+
+# FAULTED COPIES
 def faulted_copy(folder, fault):
     path, old, new = fault
     shutil.copytree(REPO / "rtl", folder / "rtl")
@@ -44,27 +154,81 @@ def faulted_copy(folder, fault):
 
 
 def failed_assertions(output):
-    return re.findall(r"Assertion failed in (\S+?):", output)
+    """(time, name) of every failed assertion in a simulation log"""
+    return [(int(time), name)
+            for time, name in re.findall(r"\[(\d+)\] %Error: \S+ Assertion failed in (\S+?):", output)]
 
 
-def test_flag_rule_passes_unmodified():
-    build_front("test_assertion_faults")
+def first_failures(folder, capfd, fault, name, toplevel, rtl_files, testcase):
+    """Run the stimulus on a faulted copy and return the assertions that fail first.
 
-
-def test_flag_rule_fires_on_wrong_parity(tmp_path, capfd, monkeypatch):
-    # A faulted copy never adds to the coverage of the product
-    monkeypatch.setattr(runner, "COVERAGE", False)
-    rtl = faulted_copy(tmp_path, FLAG_FAULT)
+    The run goes on past the first failure, because Verilator stops after the
+    first assertion it reports and would hide another one of the same cycle.
+    """
+    rtl = faulted_copy(folder, fault)
     with pytest.raises(AssertionError, match="stopped"):
         run_cocotb(
-            name="faults/flag_rule",
-            toplevel="tb_gpf_front",
+            name=f"faults/{name}",
+            toplevel=toplevel,
             test_module="test_assertion_faults",
             filelist=None,
-            sources=[rtl / "gpf_pkg.sv", rtl / "gpf_cadence.sv", rtl / "gpf_link_rx.sv",
-                     HERE / "tb_gpf_front.sv"],
+            sources=[rtl / file for file in rtl_files] + [HERE / f"{toplevel}.sv"],
             includes=[rtl / "include"],
+            testcase=testcase,
+            plusargs=[f"+verilator+error+limit+{ERROR_LIMIT}"],
         )
     failed = failed_assertions(capfd.readouterr().out)
     assert failed, "the faulted run stopped without an assertion message"
-    assert failed[0] == "tb_gpf_front.g_link[0].u_link_rx.g_flag_rules[1].FlagRule", failed
+    first = min(time for time, _ in failed)
+    return [name for time, name in failed if time == first]
+
+
+@pytest.fixture
+def no_coverage(monkeypatch):
+    # A faulted copy never adds to the coverage of the product
+    monkeypatch.setattr(runner, "COVERAGE", False)
+
+
+def test_front_passes_unmodified():
+    build_front("test_assertion_faults", testcase="missing_headers")
+
+
+def test_regs_passes_unmodified():
+    run_cocotb(
+        name="regs/gpf_regs",
+        toplevel="tb_regs",
+        test_module="test_assertion_faults",
+        filelist=None,
+        sources=[f"rtl/{file}" for file in REGS_RTL] + [HERE / "tb_regs.sv"],
+        testcase=REGS_TESTS,
+    )
+
+
+def test_flag_rule_fires_on_wrong_parity(tmp_path, capfd, no_coverage):
+    first = first_failures(tmp_path, capfd, FLAG_FAULT, "flag_rule", "tb_gpf_front", FRONT_RTL,
+                           "missing_headers")
+    assert first == ["tb_gpf_front.g_link[0].u_link_rx.g_flag_rules[1].FlagRule"], first
+
+
+def test_header_view_fires_on_late_crossing(tmp_path, capfd, no_coverage):
+    first = first_failures(tmp_path, capfd, HEADER_FAULT, "header_view", "tb_gpf_front", FRONT_RTL,
+                           "missing_headers")
+    assert all(re.fullmatch(LINK_CHECK.format("HeaderView"), name) for name in first), first
+
+
+def test_object_data_fires_on_next_word(tmp_path, capfd, no_coverage):
+    first = first_failures(tmp_path, capfd, OBJECT_FAULT, "object_data", "tb_gpf_front", FRONT_RTL,
+                           "missing_headers")
+    assert all(re.fullmatch(LINK_CHECK.format("ObjectData"), name) for name in first), first
+
+
+def test_shadow_at_commit_fires_on_ignored_commit(tmp_path, capfd, no_coverage):
+    first = first_failures(tmp_path, capfd, COMMIT_FAULT, "shadow_at_commit", "tb_regs", REGS_RTL,
+                           "shadow_write_after_commit")
+    assert first == ["tb_regs.u_regs.u_checks.ShadowAtCommit"], first
+
+
+def test_event_config_fires_without_immediate_commit(tmp_path, capfd, no_coverage):
+    first = first_failures(tmp_path, capfd, IMMEDIATE_FAULT, "event_config", "tb_regs", REGS_RTL,
+                           "event_after_immediate_commit")
+    assert first == ["tb_regs.u_regs.u_checks.EventConfigAtStart"], first

@@ -482,7 +482,7 @@ async def random_grid(dut, seed):
     await run_front(dut, stim, cycles)
 
 
-def build_front(test_module):
+def build_front(test_module, testcase=None):
     here = Path(__file__).parent
     run_cocotb(
         name="front/unit_front",
@@ -490,6 +490,7 @@ def build_front(test_module):
         test_module=test_module,
         filelist=None,
         sources=["rtl/gpf_pkg.sv", "rtl/gpf_cadence.sv", "rtl/gpf_link_rx.sv", here / "tb_gpf_front.sv"],
+        testcase=testcase,
     )
 
 
