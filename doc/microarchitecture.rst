@@ -572,5 +572,48 @@ Sizes and timing
 ----------------
 
 A pipeline stage holds at most one 16x16 multiply, or two 32-bit adds, or a
-24-bit compare with a 64-bit 4:1 mux. Arrays read by address above 4,096 bits
-sit behind ``gpf_ram_1r1w``. Arrays read in parallel are register arrays.
+24-bit compare with a 64-bit 4:1 mux.
+
+Design rules
+------------
+
+Every unit follows these rules:
+
+- Every unit output comes from a flop, a clocked read of a register-file macro
+  or a constant, except the ports in the table below.
+- No inferred memory holds more than 4,096 bits. An array read by address
+  above that size sits behind ``gpf_ram_1r1w``, which maps onto a register-file
+  macro of ASAP7. Arrays read in parallel stay register arrays.
+- The PUPPI cone is built as four ``gpf_puppi_cone`` slices of eight lanes
+  (``NumTracks / LanesPerSlice``), so one layout serves all four.
+- No ``$past``, ``$stable``, ``$rose``, ``$fell``, ``$changed``, ``|=>``,
+  ``##`` or ``GPF_ASSERT_STREAM`` is applied to an expression that depends on
+  a generate loop variable. Verilator 5.052 keeps one past value for all
+  iterations of a loop and feeds it from the first, so every other iteration
+  would be checked against iteration 0. Such a check compares with a
+  registered copy instead, as the receiver's flag rules do.
+
+.. list-table:: Unregistered outputs
+   :header-rows: 1
+
+   * - Unit
+     - Port
+     - Reason
+   * - ``gpf_regs``, and ``gpf_top`` through it
+     - ``prdata_o``, ``pslverr_o``
+     - The APB read answers in the access phase without wait states. The read
+       data of ``STATUS`` and ``EXPECTED_BX`` also passes ``locked_i`` and
+       ``expected_bx_i`` to ``prdata_o`` without a register.
+   * - ``gpf_cadence``
+     - ``commit_take_o``
+     - The commit token is taken in the decision cycle.
+
+The layout flow, STA and the tests enforce these rules, and no script of ours
+reads the source for them. The synthesis step of the flow stops on an inferred
+memory over 4,096 bits (``make synth``, ``make pnr``), and ``make pnr`` lays
+out one cone slice as its own block. STA of a block layout gives each output
+20% of the period from its launching flop to the block pin (layout notes, Port
+budgets), so logic behind an output flop must fit in that share, which STA
+checks but does not forbid. A check that reads the wrong iteration of a loop
+shows only where a test drives that iteration apart from the first, as
+``test_assertion_faults`` does for the flag rule of parity 1.
