@@ -55,9 +55,7 @@ it came back.
      - PUPPI with 32 lanes as one unit is too large to place and route.
      - medium
      - Split into a vertex unit, four cone slices and a weight unit.
-     - ``test_synthesis_rules`` (four cone slices of eight lanes in the
-       elaborated instance), and the layout of one slice as its own block
-       (``make pnr``)
+     - The layout of one slice as its own block (``make pnr``)
    * - R6
      - Arbiter track copies and a 65-bit regionizer track bank exceed the
        4,096-bit limit on inferred memories.
@@ -66,8 +64,8 @@ it came back.
        packs into 62 bits, and both regionizer track banks share one 64x64
        register-file macro. The arbiter track copies, the candidate word
        store and the output buffer sit on 128x64 macros.
-     - ``test_synthesis_rules`` (no inferred memory above 4,096 bits in the
-       synthesis build), ``make synth``
+     - ``make synth``, whose synthesis step stops on an inferred memory
+       above 4,096 bits
    * - R7
      - A muon event truncated on its header leaves no vertex, and a stale z0
        is used.

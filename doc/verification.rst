@@ -56,21 +56,6 @@ Test levels
        control, a cocotbext-axi sink as the serializer model with pause
        patterns, cocotbext-apb as master, the model and the independent checks
        on every run.
-   * - Structure
-     - ``test_flop_outputs`` elaborates every layout block, the cadence and
-       the assembly alone in Yosys and traces each output bit back through
-       wires, buffers and inverters. It fails unless the bit ends at a flop, a
-       clocked register-file read or a constant. The APB read of the register
-       block (``prdata_o`` and ``pslverr_o``, also at the assembly) and
-       ``commit_take_o`` of the cadence are listed as unregistered with their
-       reasons, and a listed port that has become a flop output fails as
-       well. A small module with known outputs checks the trace itself. The
-       test also writes the deepest chain of word-level cells from each input
-       port to its first flop to ``build/flop_outputs``. It takes about 20 s
-       with two workers. ``test_sampled_in_loops`` fails when ``$past``,
-       ``$stable``, ``$rose``, ``$fell``, ``$changed``, ``|=>``, ``##`` or
-       ``GPF_ASSERT_STREAM`` is written inside a generate loop of ``rtl/`` or
-       ``dv/``, and checks its own scan on a small module first.
    * - Faults
      - ``make mutants``: deliberate one-line test bugs from
        ``dv/mutants/mutants.tsv``, each applied to a copy of the RTL and never
@@ -812,8 +797,9 @@ suite.
        of a combinational expression reads the value before the edge, as a
        registered copy does: every sampled-value function in ``rtl/`` was
        compared with a registered copy in the unit tests of its unit and in
-       ``test_top_backpressure``, none sits in a loop, and
-       ``test_sampled_in_loops`` fails when one is added. When a testbench
+       ``test_top_backpressure``, and none sits in a loop. The design rules
+       in the microarchitecture notes forbid one there, and no test reads
+       the source for it. When a testbench
        writes an input in the same time step as a rising edge, as when a new
        cocotb test starts the clock, ``$past`` gives the value before the
        write while the flops take the new one.
