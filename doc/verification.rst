@@ -47,10 +47,11 @@ Test levels
        and the weight unit against the model, every edge of the PUPPI
        arithmetic),
        ``test_sorter``, ``test_framer`` (behavioural and macro-model RAM
-       builds), ``test_smoke_pkg``. ``test_assertion_faults`` gives parity 1
-       of a receiver copy the missing flag of parity 0 and expects the run to
-       stop first in that parity's ``FlagRule``, with the unmodified front
-       passing the same stimulus. It takes about 25 s with one worker.
+       builds), ``test_smoke_pkg``. ``test_assertion_faults`` applies the
+       faults of the table below to copies of the RTL and expects every
+       assertion that fails first in each run to be the one the fault aims
+       at, with the unmodified units passing the same stimulus. It takes
+       about 90 s with two workers.
    * - Top level
      - ``dv/tests/top``: cocotbext-axi sources on the four links with cycle
        control, a cocotbext-axi sink as the serializer model with pause
@@ -76,11 +77,47 @@ Test levels
        proves the track claim rules at 4 objects and 8 track slots, the
        register block's commit token and shadow hold, and the receiver rules
        and ``tready`` of the link receiver at every link size. The tasks,
-       depths and times are in ``formal/README.rst``. Every property but
-       three is also a concurrent assertion that Verilator checks in every
-       simulation. The three exist only in their harnesses: the comparison
-       with the content at the ``COMMIT`` write in the register proof, and
-       the header view and the object data in the receiver proof.
+       depths and times are in ``formal/README.rst``. Every property is
+       also a concurrent assertion that Verilator checks in every simulation
+       of its unit, with the gap in the commit rules given in the known
+       issues. Three of them sit in checkers bound into the unit from
+       ``dv/tests/checks`` rather than in the RTL: the comparison with the
+       content at the ``COMMIT`` write in the register proof
+       (``ShadowAtCommit``, ``EventConfigAtStart``), and the header view
+       (``HeaderView``) and the object data (``ObjectData``) in the receiver
+       proof. ``dv/common/runner.py`` adds each checker to every build that
+       holds its unit, the coverage models included.
+
+The faults of ``test_assertion_faults`` are deliberate test bugs. Each is
+applied to a copy of the RTL and never to the product, and the run goes on
+past the first failure, so an assertion that fails in the same cycle would
+show.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - File
+     - Deliberate test bug
+     - Fails first
+   * - ``gpf_link_rx.sv``
+     - Parity 1 also takes the missing flag of parity 0
+     - ``FlagRule`` of parity 1 on link 0
+   * - ``gpf_link_rx.sv``
+     - ``hdr_bx_o`` from stage B in place of stage A
+     - ``HeaderView`` on all four links
+   * - ``gpf_link_rx.sv``
+     - ``obj_data_o`` from stage A in place of stage B
+     - ``ObjectData`` on all four links
+   * - ``gpf_regs.sv``
+     - ``COMMIT`` takes bit 1 in place of bit 0, so a write of 1 commits
+       nothing and a later shadow write is accepted
+     - ``ShadowAtCommit``
+   * - ``gpf_regs.sv``
+     - ``in_flight_q == '0`` in place of ``!= '0`` in the test for an event
+       in flight, so a commit never applies at once while nothing is in
+       flight
+     - ``EventConfigAtStart``, the only failing assertion of the run
 
 Top-level test list
 -------------------
@@ -587,9 +624,9 @@ Exclusion rule
 ~~~~~~~~~~~~~~
 
 Line and branch figures count the files of ``rtl/`` only. Testbench files, the
-bind module of the cover points, the macro models of ``dv/models`` and the
-include file never count. Inside an RTL file, every point on a line of
-assertion or checker code is left out:
+bind module of the cover points, the checkers of ``dv/tests/checks``, the
+macro models of ``dv/models`` and the include file never count. Inside an RTL
+file, every point on a line of assertion or checker code is left out:
 
 - a call of an assertion macro of ``gpf_assert.svh`` (``GPF_ASSERT``,
   ``GPF_ASSERT_KNOWN``, ``GPF_ASSERT_INIT``, ``GPF_ASSERT_STREAM``,
@@ -809,14 +846,29 @@ suite.
        over an event. The register proof leaves out the 48-cycle start
        spacing and applies reset only in the first cycle, so a reset in
        traffic is not proved there. The receiver proof assumes the cadence
-       contract and admits crossing numbers above 3563. Three properties
-       exist only in their harnesses and have no concurrent assertion in
-       simulation: the comparison with the content at the ``COMMIT`` write
-       in the register proof, and the header view and the object data in the
-       receiver proof. The first follows from ``CommitSetsBusy``,
-       ``BusyHeld`` and ``ShadowHeldWhileBusy``, which simulation checks. The
-       other two would be copies of the receiver's stage registers in the
-       RTL.
+       contract and admits crossing numbers above 3563.
+   * - Commit rules partly restated in simulation
+     - The register proof checks that ``commit_pending_o``, ``COMMIT_BUSY``
+       and ``commit_now_o`` follow the commit rules in every cycle. The
+       assertions of ``gpf_regs.sv`` check each change that happens, but
+       none requires ``commit_now_o`` when a commit waits with nothing in
+       flight, forbids ``commit_pending_o`` or ``COMMIT_BUSY`` from rising
+       without a ``COMMIT`` write, or forbids ``pslverr_o`` on a shadow
+       write while not busy. The fault that keeps a commit from applying
+       at once passes every RTL assertion in ``test_assertion_faults`` and
+       is caught only by ``EventConfigAtStart``, and only because that
+       stimulus starts an event without a take. The scoreboards of
+       ``test_regs`` and of the top-level tests compare these outputs with
+       the model in every cycle.
+   * - Bound checkers read ports only
+     - ``ObjectData`` takes the parity of the open event from
+       ``hdr_accept_o`` and leaves a wrong accept to ``HeaderRule``.
+       ``gpf_regs_checks`` restates the commit rules from the interface
+       specification and ends a commit at ``frame_done_i`` with
+       ``frame_commit_i``, so it relies on the framer to mark the token's
+       frame. A checker is bound by module name and its ports by name, so a
+       renamed port of ``gpf_regs`` or ``gpf_link_rx`` breaks every build of
+       that unit until the checker follows.
    * - Cover points on unit internals
      - ``EpAtLimitInLinkRange`` and ``QualityAtMinimum`` are taken on the
        links that the EM claim step keeps, in the cycle the electron tags

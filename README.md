@@ -83,10 +83,9 @@ These targets are missed or not measured:
 - The ten minutes aimed at for lint, test and elaboration are missed, because
   the pytest session of `make coverage`, which stands in for `make test` in
   CI, took 13 min 47 s on two cores.
-- Three proved properties exist only in their harnesses and have no concurrent
-  assertion in simulation (the comparison with the content at the `COMMIT`
-  write in the register proof, and the header view and the object data in the
-  receiver proof).
+- The commit rules of the register proof are only partly restated as
+  concurrent assertions. No assertion requires `commit_now_o` when a commit
+  waits with nothing in flight, and the scoreboards check it instead.
 - `make pnr` checks that no routed net lacks extracted parasitics, but not
   that the extracted network of a net reaches every pin of that net.
 - Each PUPPI cone slice synthesizes to 35,065 to 35,318 cells, over the
@@ -112,7 +111,7 @@ These targets are missed or not measured:
 | One-line RTL faults caught | 30 faults drawn across the units, half in control logic, each killed or proved equivalent, at most two waived (we hold 16 control and 24 arithmetic) | 51 faults, 17 in control logic and 26 on arithmetic data (20 add, subtract, shift or compare rows and 6 more that change an add or subtract), of which 43 killed, 6 proved equivalent by eqy and 2 waived (M14, M31). M56 was written by hand for `puppi_four_bands` and counts toward neither share | `make mutants` |
 | Sorter order and conservation, one frame per cadence | proved at 4 slots and 6 inputs, and for the framer, each at a stated depth | full proofs (sorter depth 12, framer depth 16 and unbounded PDR) | `make formal` |
 | Track claim, register commit, link receiver | proved at small sizes | full proofs (track claim at 4 objects and 8 tracks with k-induction depth 17, commit token at depth 3, receiver at every link size at depth 4), with reachability covers | `make formal` |
-| Proved properties as concurrent assertions | every property also written as concurrent SVA and run in Verilator | every property except three, which exist only in their harnesses (register proof's comparison with the content at the `COMMIT` write, receiver's header view and object data) | `make formal`, `make test` |
+| Proved properties as concurrent assertions | every property also written as concurrent SVA and run in Verilator | every property, three of them in checkers bound into their units (`ShadowAtCommit`, `EventConfigAtStart`, `HeaderView`, `ObjectData`), each shown to fire on a deliberate fault in a copy (`test_assertion_faults`). The commit outputs of the register proof are checked where they change but not where the rules require a change | `make formal`, `make test` |
 | Lint of the simulation and synthesis builds | Verilator `-Wall` and slang clean on each shipped build, every waiver with a reason, RTL formatted with Verible | clean on both builds, two waivers with reasons, and every file of `rtl/` and every SystemVerilog file of `dv/` as Verible formats it | `make lint` |
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
 | Gate-level netlist | one top-level test passes on the synthesized netlist, and every control output is known after reset from X in Icarus (we run both on the routed netlists) | not run on the routed instance, because the assembly is not kept. With the routed netlists of all seven blocks and the flat part from the RTL, both pass, 60 events (63 frames, 3,601 cycles) bit-exact with the model. Both passed earlier on the synthesized netlists of the whole instance | `make gls`, `GPF_GLS_FLAT=rtl make gls` |
