@@ -195,9 +195,9 @@ and ccache with apt where they are missing and the Python packages of
 `dv/requirements.txt`, then runs the test command. The machine must provide
 Verilator 5, slang, `verible-verilog-format` of Verible (`make lint` fails
 without it), Yosys with `read_slang`, eqy, SymbiYosys, and the OpenROAD flow
-scripts with ASAP7 in `$FLOW_HOME` for `make synth` and for the memory check of
-the test suite. Every package named by the requirements (cocotb 2.1,
-cocotbext-axi, cocotbext-apb, NumPy) is served as named.
+scripts with ASAP7 in `$FLOW_HOME` for `make synth`. Every package named by
+the requirements (cocotb 2.1, cocotbext-axi, cocotbext-apb, NumPy) is served as
+named.
 
 ## Layout
 
