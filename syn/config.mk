@@ -56,7 +56,18 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 # A unit whose pins need more perimeter than 45% gives gets its own figure
 GPF_UTILIZATION_gpf_puppi_vertex = 30
+# The word store is two register-file macros and a few hundred cells, and at
+# 45% its core is lower than a macro with its halo
+GPF_UTILIZATION_gpf_cand_store = 25
 export CORE_UTILIZATION ?= $(or $(GPF_UTILIZATION_$(BLOCK)),45)
+
+# The cadence's own clock tree is about 45 ps deep, far below the neighbour
+# clock's 125 ps, so its outputs need hold buffers. The repair aims past zero
+# because it works on estimated wires and routing adds a few ps.
+GPF_HOLD_MARGIN_gpf_cadence = 20
+ifneq ($(GPF_HOLD_MARGIN_$(BLOCK)),)
+export HOLD_SLACK_MARGIN = $(GPF_HOLD_MARGIN_$(BLOCK))
+endif
 export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP = 1
 export PRE_FLOORPLAN_TCL = $(GPF_ROOT)/syn/unbuffered_reset.tcl
