@@ -58,8 +58,8 @@ def pup_selection(event, config=None):
 
 def pup_frame(event, dropped, config=None):
     kept, suppressed = pup_selection(event, config)
-    emitted = [word for _, word in kept[:SLOTS]]
-    words = build_frame(event.bx, event.built, emitted, suppressed, len(kept) - len(emitted), event.flags,
+    slots = [word for _, word in kept[:SLOTS]]
+    words = build_frame(event.bx, event.built, slots, suppressed, len(kept) - len(slots), event.flags,
                         event.vtx_missing, dropped)
     words[0] = words[0] & ~(0xFF << 56) | PUP_HEADER_TAG << 56
     words[47] = words[47] & 0x00FF_FFFF | PUP_TRAILER_TAG << 24
@@ -85,7 +85,7 @@ def pup_transfer_cycles(segment, ready):
     return None if ready else [cycle for cycle, _, _ in segment.pup]
 
 
-def pup_lane_ready(env, segment):
+def pup_lane_ready(segment):
     """A segment without a stalled PUPPI word keeps the nominal timing, whatever pause was set."""
     return segment.pup_stalls == 0
 
@@ -99,16 +99,16 @@ def pup_frames(segment):
 def stream_problems(env, index):
     """Observed PUPPI frames and the model's PUPPI results of one segment against the stream rules."""
     segment, result = env.segments[index], env.results[index]
-    ready = pup_lane_ready(env, segment)
+    ready = pup_lane_ready(segment)
     decisions = pup_decisions(result.events, pup_transfer_cycles(segment, ready))
     problems = []
 
     # MODEL PER EVENT
     for event, (written, flag) in zip(result.events, decisions):
         kept, suppressed = pup_selection(event)
-        emitted = [word for _, word in kept[:SLOTS]]
+        slots = [word for _, word in kept[:SLOTS]]
         model = (event.pup_emitted_words, event.pup_suppressed, event.pup_truncated, event.pup_dropped)
-        if model != (emitted, suppressed, len(kept) - len(emitted), not written):
+        if model != (slots, suppressed, len(kept) - len(slots), not written):
             problems.append(f"model PUPPI stream of phase 0 {event.phase0} differs from the stream rules")
         if written and event.pup_words != pup_frame(event, flag):
             problems.append(f"model PUPPI frame of phase 0 {event.phase0} differs from the stream rules")
@@ -160,7 +160,7 @@ def counter_problems(env):
     segment, result = env.segment, env.results[-1]
     events = result.events
     selections = [pup_selection(event) for event in events]
-    decisions = pup_decisions(events, pup_transfer_cycles(segment, pup_lane_ready(env, segment)))
+    decisions = pup_decisions(events, pup_transfer_cycles(segment, pup_lane_ready(segment)))
     written = sum(1 for written, _ in decisions if written)
     want = {
         "CAND_BUILT": sum(event.built for event in events),
@@ -528,7 +528,7 @@ def drops(result, lane):
 def flag_problems(env):
     """The PUPPI frame written after a drop carries the dropped flag and every other one does not."""
     segment, result = env.segment, env.results[-1]
-    decisions = pup_decisions(result.events, pup_transfer_cycles(segment, pup_lane_ready(env, segment)))
+    decisions = pup_decisions(result.events, pup_transfer_cycles(segment, pup_lane_ready(segment)))
     flags = {words[0] & 0xFFF: (words[0] >> DROPPED_BIT) & 1 for words in checks.observed_frames(segment, checks.PUP)}
     problems, pending = [], False
     for event, (written, _) in zip(result.events, decisions):
