@@ -235,6 +235,52 @@ Top-level test list
    * - ``counters_saturate``
      - Three counters preloaded near the 32-bit limit, then driven past it by
        traffic, every read against the model's saturation rule
+   * - ``pup_suppression_differs``
+     - Review case P1: charged candidates off the PV under ``chs_enable`` 0
+       and a neutral whose model weight lies strictly between
+       ``pup_weight_threshold`` and ``weight_threshold``. The main stream
+       suppresses 1 and the PUPPI stream 2, and 1 and 3 in a second event
+       with a photon and its PV lane in the halo. Conservation on both frames
+       and on the ``CAND_*`` and ``PUP_CAND_*`` counters
+   * - ``single_stream_candidates``
+     - A PV hadron between ``THR_HADRON`` and ``PUP_THR_HADRON`` and a
+       neutral hadron between the two weight thresholds, kept by the main
+       stream only, and a photon between ``PUP_THR_PHOTON`` and
+       ``THR_PHOTON``, kept by the PUPPI stream only, each in the model's
+       results of both streams and on both lanes
+   * - ``pup_truncation_ties``
+     - More than 46 PUPPI survivors with equal output pt at slots 46 and 47,
+       broken by the id (photon and h-, h- and h+) and by the input index
+       (two photons, two h+), against an order worked out from the event
+       content. Tracks off the PV under ``chs_enable`` 0 put the main cut
+       elsewhere
+   * - ``pup_lane_stalls_drop_frames``, ``main_lane_stalls_pup_unaffected``,
+       ``both_lanes_stall``
+     - Long stalls on the PUPPI lane alone, on the main lane alone, and on
+       both with different patterns. Each lane drops, flags and counts its
+       own frames, and a lane without stalls keeps every header at phase 0
+       plus 256 with no drop
+   * - ``pup_thresholds_commit_mid_run``
+     - The PUPPI class and weight thresholds committed under full physics
+       traffic, inside an event and in a phase-0 cycle. Bit-exact on both
+       lanes, the token event's PUPPI frame differs from the one the old
+       values give, and every main frame equals that of a run without the
+       commits
+   * - ``pup_full_occupancy_1000``
+     - 1,000 full events with both lanes ready and every PUPPI threshold at 1.
+       One PUPPI frame every 48 cycles, the header at phase 0 plus 256 on
+       both lanes for every event, and at least half of the PUPPI frames
+       carry other candidates than the main frame
+   * - ``pup_reset_mid_traffic``, ``pup_access_first_cycle``
+     - Reset while a PUPPI word waits on the stalled lane, with
+       ``pup_tvalid_o`` sampled low on every edge of every reset, then a
+       PUPPI threshold written in the first cycle after reset and read back
+       with the PUPPI counters
+
+The tests of ``test_top_pup.py`` also work out each PUPPI frame from the
+rules of the stream (selection, counts, tags and dropped flag) on the model's
+candidates, apart from the model's own PUPPI code. The model's results per
+event, the lane and the ``PUP_`` counters are compared with it.
 
 PUPPI accuracy
 --------------
