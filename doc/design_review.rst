@@ -5,8 +5,8 @@ The plan was reviewed before any RTL by reviewers who had no part in it and saw
 only the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan later added the
 cases S1 to S5. The plan for the linkers, the neutral pass and the PUPPI chain
-was reviewed the same way before their RTL, which added N1 to N10. Each row
-below names the fault, how we fixed it and the test or run that would fail if
+was reviewed the same way before their RTL, which added N1 to N10. P1 comes
+from the plan of the PUPPI candidate lane. Each row below names the fault, how we fixed it and the test or run that would fail if
 it came back.
 
 .. list-table::
@@ -192,6 +192,20 @@ it came back.
      - Measured on generated events at the reset PUPPI registers. The
        sensitivity is in the known issues.
      - ``test_top_puppi`` (accuracy run)
+   * - P1
+     - Two charged candidates off the PV under ``chs_enable`` 0 and a neutral
+       whose weight lies between ``pup_weight_threshold`` and
+       ``weight_threshold``. The main stream suppresses the neutral and the
+       PUPPI stream the two charged candidates, so a PUPPI stream taken from
+       the main survivors, or one suppressed count for both streams, loses
+       the neutral or breaks conservation on one of the frames.
+     - medium
+     - The PUPPI selection is made on every built candidate, apart from the
+       main one, with its own emitted, truncated and suppressed counts and
+       counters (interface specification, PUPPI candidate stream).
+     - ``test_top_pup`` ``pup_suppression_differs`` (main suppresses 1 and
+       PUPPI 2, conservation on both frames and on both sets of counters),
+       ``test_model_puppi_stream``
 
 Slice port and layout partition
 -------------------------------
