@@ -6,12 +6,12 @@ module gpf_framer #(
     parameter int unsigned Slots = gpf_pkg::NumSlots,
     parameter int unsigned CountW = gpf_pkg::CountW,
     parameter int unsigned ReadLatency = 2,  // word_read_o to word_i
+    parameter logic [7:0] HeaderTag = gpf_pkg::HeaderTag,
+    parameter logic [7:0] TrailerTag = gpf_pkg::TrailerTag,
     // The header is written three cycles before it is on the lane: write,
     // buffer read and output register.
     parameter int unsigned DecisionDelay =
-        gpf_pkg::FrameHeaderPortCycle - gpf_pkg::PortToEvent - 3 - gpf_pkg::SorterDrainCycle,
-    parameter logic [7:0] HeaderTag = gpf_pkg::HeaderTag,
-    parameter logic [7:0] TrailerTag = gpf_pkg::TrailerTag
+        gpf_pkg::FrameHeaderPortCycle - gpf_pkg::PortToEvent - 3 - gpf_pkg::SorterDrainCycle
 ) (
     input logic clk_i,
     input logic rst_ni,
