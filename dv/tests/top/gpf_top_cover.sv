@@ -10,6 +10,11 @@ module gpf_top_cover
     input logic             out_tready_i,
     input logic             out_tlast_o,
 
+    input logic [WordW-1:0] pup_tdata_o,
+    input logic             pup_tvalid_o,
+    input logic             pup_tready_i,
+    input logic             pup_tlast_o,
+
     input logic psel_i,
     input logic penable_i,
     input logic pwrite_i,
@@ -36,7 +41,12 @@ module gpf_top_cover
     input logic                   em_done,
     input em_link_t   [NumEm-1:0] em_link,
     input mu_link_t   [NumMu-1:0] mu_link,
-    input event_cnt_t             frame_cnt
+    input event_cnt_t             frame_cnt,
+
+    input slot_t                     pack_slot,
+    input sort_item_t [NumLanes-1:0] pack_item,
+    input logic       [NumLanes-1:0] pack_pup_valid,
+    input event_cnt_t                pup_frame_cnt
 );
 
   `include "gpf_assert.svh"
@@ -95,6 +105,47 @@ module gpf_top_cover
   `GPF_COVER(FrameDropped, frame_cnt.frame_dropped)
   `GPF_COVER(FrameWrittenWithBufferAtLimit, decision_at_limit)
   `GPF_COVER(FrameDroppedWithBufferPastLimit, decision_past_limit)
+
+  // A written frame with every slot taken and candidates left over
+  logic main_truncated;
+
+  assign main_truncated = frame_cnt.frame_written && frame_cnt.emitted == CountW'(NumSlots)
+      && frame_cnt.truncated != '0;
+
+  `GPF_COVER(MainTruncated, main_truncated)
+
+  // PUPPI LANE
+  logic                                   pup_transfer;
+  logic          [$clog2(FrameWords)-1:0] pup_word_q;
+  frame_header_t                          pup_header;
+  logic                                   pup_truncated;
+
+  assign pup_transfer = pup_tvalid_o && pup_tready_i;
+  assign pup_header = frame_header_t'(pup_tdata_o);
+  assign pup_truncated = pup_frame_cnt.frame_written && pup_frame_cnt.emitted == CountW'(NumSlots)
+      && pup_frame_cnt.truncated != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pup_word_q <= '0;
+    end else if (pup_transfer) begin
+      pup_word_q <= pup_tlast_o ? '0 : pup_word_q + 1'b1;
+    end
+  end
+
+  `GPF_COVER(PupFrameDropped, pup_frame_cnt.frame_dropped)
+  `GPF_COVER(PupFrameFlaggedAfterDrop, pup_transfer && pup_word_q == '0 && pup_header.dropped)
+  `GPF_COVER(PupTruncated, pup_truncated)
+
+  // STREAM SELECTIONS
+  logic [NumLanes-1:0] main_kept;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_main_kept
+    assign main_kept[lane] = pack_item[lane].valid;
+  end
+
+  `GPF_COVER(KeptOnlyByPuppi, pack_slot.active && (pack_pup_valid & ~main_kept) != '0)
+  `GPF_COVER(KeptOnlyByMain, pack_slot.active && (main_kept & ~pack_pup_valid) != '0)
 
   // LINK ERRORS
   `GPF_COVER(TrackCrossingMismatch, rx_cnt[LinkTrk].bx_mismatch)
