@@ -3,9 +3,9 @@ Giulianova-PFC microarchitecture
 
 The instance is a fixed-schedule pipeline. Every unit handles a fixed number of
 slots per event on a fixed timetable, so no unit stalls another and the latency
-is the same for every event. Flow control from outside reaches only two points:
-the input links, which never stall after reset, and the output lane, which is
-decoupled by a two-frame buffer.
+is the same for every event. Flow control from outside reaches only the input
+links, which never stall after reset, and the two output lanes, each decoupled
+by a two-frame buffer of its own.
 
 .. code-block:: text
 
@@ -16,6 +16,10 @@ decoupled by a two-frame buffer.
                    ^                        +      +--> mu_linker ---+    (sums, 2 lanes)                                   +--> cand_store ------+    buffer)
                cadence              cluster and muon sets ----------------^                                                      words (3 copies)
                                    regs (APB4, shadow copies, commit token, counters) --> every unit
+
+    packer --+--> pup_sorter ---------+
+    (PUPPI   |                        +--> pup_framer --> PUPPI lane
+     mask)   +--> pup_cand_store -----+
 
 This document fixes the contracts between units: the schedule, the streams and
 the ports. What is seen at the block's ports is in the interface specification.
@@ -72,20 +76,21 @@ in event cycle n.
    * - 176 to 215
      - PUPPI weight output, slot s in cycle 176 + s
    * - 180 to 219
-     - Packer output, sorter fill and word store write, slot s in cycle
-       180 + s
+     - Packer output, fill of both sorters and write of both word stores,
+       slot s in cycle 180 + s
    * - 221
-     - Sorter insertion bank final, copied to the drain bank
+     - Sorter insertion banks final, copied to the drain banks
    * - 222 to 267
-     - Sorter drain, 46 keys, slot s in cycle 222 + s
+     - Drain of both sorters, 46 keys each, slot s in cycle 222 + s
    * - 250 to 295
-     - Word store read for frame slot s in cycle 250 + s
+     - Word store reads for frame slot s in cycle 250 + s
    * - 251
-     - Frame written or dropped (port cycle P + 253)
+     - Both frames written or dropped (port cycle P + 253), each framer on its
+       own buffer
    * - 252 to 297
-     - Slot words into the CRC and the output buffer, slot s in cycle 252 + s
+     - Slot words into the CRC and the output buffers, slot s in cycle 252 + s
    * - 254
-     - Frame header on the output lane (port cycle P + 256)
+     - Frame headers on both lanes (port cycle P + 256)
 
 Every copy of event state follows one rule. Event k+N may rewrite an entry only
 after event k's last read of that same entry, so a copy is needed for every 48
@@ -93,8 +98,9 @@ cycles, rounded up, from an entry's first write to its last read. The arbiter
 track copy (written from 66, read until 183), its cluster copies (written from
 66, read until 183), the PUPPI lane sets (written from 66, read until 183) and
 the candidate word store (written from 180, read until 295) need three copies
-each. The linker PEs reload with every event's slot 0, and the arbiter's track
-sum copy is read before the next event writes it, so they need one.
+each, and so does the PUPPI word store. The linker PEs reload with every event's
+slot 0, and the arbiter's track sum copy is read before the next event writes
+it, so they need one.
 
 Streams
 -------
@@ -104,7 +110,9 @@ Every stream between units is registered at the sender. It carries a
 an event in consecutive cycles, the payload with its own valid bit, and the
 event descriptor ``evt_desc_t``. The descriptor is valid from the first slot
 and held until the next first slot. A count that a unit adds (``built`` by the
-arbiter, ``suppressed`` by the packer) is final on that unit's last slot.
+arbiter, ``suppressed`` by the packer) is final on that unit's last slot. The
+packer's suppressed count of the PUPPI stream is not in the descriptor. It
+leaves on a port of its own with the same timing.
 
 The commit token travels in ``evt_desc_t.commit``. A unit that reads a setting
 keeps its own active copy and loads it from the shadow (``cfg_i``) in the cycle
@@ -113,7 +121,9 @@ stage that uses the setting. Loading it at the unit's input is enough only
 when every slot of the previous event has used the setting by then, and a
 deep pipeline therefore carries the token bit with slot 0 to the using stage.
 ``commit_now_i`` loads every active copy at once. Active copies reset to
-``cfg_default()``. The shadow is frozen from the ``COMMIT`` write until the
+``cfg_default()``. The PUPPI stream settings (``pup_cfg_t``) follow the same
+rule in the packer, the only unit that reads them, and reset to
+``pup_cfg_default()``. The shadow is frozen from the ``COMMIT`` write until the
 token's frame decision, so a stage late in the pipeline still reads the
 committed values.
 
@@ -270,12 +280,16 @@ gpf_regs
 ~~~~~~~~
 
 APB4 slave ports as at the top level, ``cfg_o`` (the shadow, ``cfg_t``),
-``commit_pending_o``, ``commit_take_i``, ``commit_now_o``, ``evt_start_i``,
-``frame_done_i`` and ``frame_commit_i`` (a frame was written or dropped, and
-whether its event carried the token), ``locked_i``, ``expected_bx_i``,
-``rx_cnt_i``, ``region_cnt_i`` and ``event_cnt_i`` (``event_cnt_t``).
+``pup_cfg_o`` (the PUPPI stream shadow, ``pup_cfg_t``), ``commit_pending_o``,
+``commit_take_i``, ``commit_now_o``, ``evt_start_i``, ``frame_done_i`` and
+``frame_commit_i`` (a frame was written or dropped, and whether its event
+carried the token), ``locked_i``, ``expected_bx_i``, ``rx_cnt_i``,
+``region_cnt_i``, ``event_cnt_i`` (``event_cnt_t``) and ``pup_event_cnt_i``
+(the PUPPI framer's increments, of which only ``frame_written``,
+``frame_dropped``, ``emitted``, ``truncated`` and ``suppressed`` are read).
 
 The block counts events in flight (``evt_start_i`` up, ``frame_done_i`` down).
+``frame_done_i`` and ``frame_commit_i`` come from the main framer only.
 ``commit_now_o`` pulses when a commit is pending, no event is in flight and
 ``commit_take_i`` is low.
 
@@ -469,9 +483,42 @@ cycles, starting when the unit takes a configuration (event cycle 144 or
 gpf_packer
 ~~~~~~~~~~
 
-Inputs: the weight unit's stream, ``cfg_i``, ``commit_now_i``. Outputs
-``slot_o``, ``item_o`` (``sort_item_t [NumLanes-1:0]``, valid only for
-survivors) and ``desc_o`` with ``suppressed``, slot s in event cycle 180 + s.
+The packer forms the word and the key of every candidate once, and both
+survivor masks from them in the same stage. A slot leaves four cycles after it
+enters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``slot_i``, ``lane_i``, ``desc_i``
+     -
+     - Weight unit's stream, slot s in event cycle 176 + s
+   * - ``cfg_i``, ``pup_cfg_i``, ``commit_now_i``
+     - ``cfg_t``, ``pup_cfg_t``, 1
+     - Shadows and immediate commit
+   * - ``slot_o``, ``desc_o``
+     - ``slot_t``, ``evt_desc_t``
+     - Slot s in event cycle 180 + s, with the main stream's ``suppressed``
+   * - ``item_o``
+     - ``sort_item_t [NumLanes-1:0]``
+     - Word and key of every candidate, ``valid`` for the main survivors only
+   * - ``pup_valid_o``
+     - ``[NumLanes-1:0]``
+     - PUPPI survivors among the same items, aligned with ``item_o``
+   * - ``pup_suppressed_o``
+     - ``[CountW-1:0]``
+     - Suppressed count of the PUPPI stream, final on the last slot and held
+       until the next first slot
+
+A word or key outside ``item_o[l].valid`` is still formed, so the PUPPI sorter
+and store take them from ``item_o`` with ``pup_valid_o`` as the valid bit. The
+PUPPI selection reads the 9-bit weight, before the type field limits it to
+255, and it does not read ``chs_enable``. Its compares run beside those of
+the main selection in the stage that forms the words, so the packer keeps its
+four stages.
 
 gpf_sorter
 ~~~~~~~~~~
@@ -559,6 +606,34 @@ register and two skid entries.
 ``frame_done``, ``frame_commit`` and the per-event counter increments are
 reported together in event cycle 252, one cycle after the decision, for a
 written and a dropped frame alike.
+
+The parameters ``HeaderTag`` and ``TrailerTag`` (``gpf_pkg::HeaderTag`` and
+``gpf_pkg::TrailerTag`` by default) set the tags of the frame. The suppressed
+count comes on ``suppressed_i`` and is sampled with the descriptor
+(``desc_valid_i``), so each instance writes its own stream's count into its
+trailer and its ``cnt_o``. The ``suppressed`` field of ``desc_i`` is not read.
+
+PUPPI lane
+~~~~~~~~~~
+
+``gpf_top`` builds the PUPPI lane from second instances of the back-end
+units: ``u_pup_sorter`` and ``u_pup_cand_store`` at their default parameters,
+as the main ones, and ``u_pup_framer``. The sorter takes the packer's keys
+with ``pup_valid_o``, the store takes the packer's words with the same mask,
+and both are fed in the same window as the main ones. The framer is built with
+``gpf_pkg::PupHeaderTag`` (0xC3) and ``gpf_pkg::PupTrailerTag`` (0x3C) and
+takes ``pup_suppressed_o`` on ``suppressed_i``. Its decision and buffer are
+its own, so backpressure on one lane cannot reach the other.
+
+Only the main framer drives ``frame_done_i`` and ``frame_commit_i`` of the
+register block, which count the events in flight and release the frozen
+shadow. The PUPPI framer's ``cnt_o`` goes to ``pup_event_cnt_i``, and its
+``frame_done_o`` and ``frame_commit_o`` are read only by the assertions
+``FramesDoneTogether`` and ``FrameCommitsAgree`` in ``gpf_top``, which check
+that both framers report each event in the same cycle with the same token.
+The lane ports ``pup_tdata_o``, ``pup_tvalid_o``, ``pup_tready_i`` and
+``pup_tlast_o`` carry the same checks as the main lane
+(``PupOutputHeldUnderBackpressure``, ``PupOutputValidKnown``).
 
 gpf_ram_1r1w
 ~~~~~~~~~~~~

@@ -791,11 +791,25 @@ suite.
        reciprocal lookups took about 4,800 of them.
    * - Synthesis figures before the last RTL change
      - The ``make synth`` figures of the instance (cells per unit and the
-       slacks at both corners) come from revision 719be17. The only later RTL
-       change is to an assertion in ``gpf_puppi_recip.sv`` (revision
-       7ac1073). Preprocessed with ``SYNTHESIS`` as the layout digest reads
-       it, the file is the same at both revisions, so we expect the same
-       netlist. The instance has not been synthesized again.
+       slacks at both corners) come from revision 719be17. A later change to
+       an assertion in ``gpf_puppi_recip.sv`` (revision 7ac1073) leaves the
+       file the same when preprocessed with ``SYNTHESIS``, as the layout
+       digest reads it. The PUPPI lane then changed ``gpf_packer``,
+       ``gpf_framer``, ``gpf_regs`` and ``gpf_top``, which now holds a second
+       sorter, word store and framer. The instance has not been synthesized
+       with them, so its figures and those of these units are not current.
+   * - PUPPI lane at the top level
+     - The top-level environment neither drives ``pup_tready_i`` nor checks
+       the PUPPI lane. The input holds 0 in those builds, so every PUPPI frame
+       after the first two of a run is dropped, and no PUPPI frame, counter or
+       latency is compared with a model there. ``PupFrameFlaggedAfterDrop``
+       cannot be reached while the lane takes no word, and ``make coverage``
+       fails on it until the environment drives the lane. ``PupTruncated``
+       and ``KeptOnlyByMain`` were not reached by ``test_top_stream`` and
+       ``test_top_backpressure``, and the other tests have not been run on
+       the coverage models with these points. The PUPPI selection, its
+       suppressed count and the framer at the PUPPI tags are checked by the
+       unit tests of the packer and the framer and by the framer proofs.
    * - Time-zero clock edge in unit testbenches
      - With random initial values a unit testbench can see a clock edge at
        time 0 with ``rst_ni`` high. The linkers, the track claim and the link
