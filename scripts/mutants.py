@@ -65,6 +65,7 @@ UNIT_TESTS = {
     "rtl/gpf_mu_linker.sv": "dv/tests/top/test_top_neutral.py::test_top_neutral[muon_and_electron]",
     "rtl/gpf_pf_sums.sv": "dv/tests/unit/test_vertex_arbiter.py",
     "rtl/gpf_pf_neutral.sv": "dv/tests/unit/test_vertex_arbiter.py",
+    "rtl/gpf_top.sv": "dv/tests/top/test_top_pup.py::test_top_pup[pup_truncation_ties]",
 }
 
 CONTROL_WORDS = re.compile(
@@ -259,6 +260,17 @@ def new_row(number, unit, line, kind, operator, old, new):
     }
 
 
+def added_lines(unit, revision):
+    """Line numbers of a file that were added or changed since a revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", unit], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
 def draw(args):
     rows = read_table()
     # A row's line may have moved since it was drawn, so its text marks it too
@@ -269,9 +281,12 @@ def draw(args):
         unit, count, *kind = spec.split(":")
         count = int(count)
         path = ROOT / unit
+        # With --since only the lines changed after that revision are drawn
+        allowed = added_lines(unit, args.since) if args.since else None
         if kind == ["arith"]:
             candidates = [c for c in arith_lines(path)
-                          if (unit, c[0]) not in taken and (unit, c[1].strip()) not in taken_text]
+                          if (unit, c[0]) not in taken and (unit, c[1].strip()) not in taken_text
+                          and (allowed is None or c[0] in allowed)]
             picked = shuf(candidates, f"{args.seed}:{unit}:arith")[:count]
             if len(picked) < count:
                 raise SystemExit(f"{spec}: only {len(picked)} arith lines left")
@@ -281,7 +296,8 @@ def draw(args):
                 next_id += 1
             continue
         candidates = [c for c in mutable_lines(path)
-                      if (unit, c[0]) not in taken and (unit, c[1].strip()) not in taken_text]
+                      if (unit, c[0]) not in taken and (unit, c[1].strip()) not in taken_text
+                      and (allowed is None or c[0] in allowed)]
         control = shuf([c for c in candidates if c[2] == "control"], f"{args.seed}:{unit}:control")
         data = shuf([c for c in candidates if c[2] == "data"], f"{args.seed}:{unit}:data")
         want_control = {"control": count, "data": 0}.get(kind[0], None) if kind else (count + 1) // 2
@@ -425,6 +441,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--seed", required=True)
+    draw_parser.add_argument("--since", help="draw only from lines changed since this revision")
     draw_parser.add_argument("units", nargs="+", help="file:count[:kind], kind control, data or arith, e.g. rtl/gpf_packer.sv:1:data")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)))
