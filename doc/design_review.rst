@@ -5,9 +5,9 @@ The plan was reviewed before any RTL by reviewers who had no part in it and saw
 only the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan later added the
 cases S1 to S5. The plan for the linkers, the neutral pass and the PUPPI chain
-was reviewed the same way before their RTL, which added N1 to N10. P1 comes
-from the plan of the PUPPI candidate lane. Each row below names the fault, how we fixed it and the test or run that would fail if
-it came back.
+was reviewed the same way before their RTL, which added N1 to N10, and the
+plan of the PUPPI candidate lane added P1. Each row below names the fault,
+how we fixed it and the test or run that would fail if it came back.
 
 .. list-table::
    :header-rows: 1
@@ -191,19 +191,24 @@ it came back.
        sensitivity is in the known issues.
      - ``test_top_puppi`` (accuracy run)
    * - P1
-     - Two charged candidates off the PV under ``chs_enable`` 0 and a neutral
-       whose weight lies between ``pup_weight_threshold`` and
-       ``weight_threshold``. The main stream suppresses the neutral and the
-       PUPPI stream the two charged candidates, so a PUPPI stream taken from
-       the main survivors, or one suppressed count for both streams, loses
-       the neutral or breaks conservation on one of the frames.
+     - An event with two charged candidates off the PV under ``chs_enable`` 0
+       and a neutral whose weight lies between ``pup_weight_threshold`` and
+       ``weight_threshold``. The main stream suppresses 1 and the PUPPI
+       stream 2. A second framer that differs only in its tags writes the
+       main count into the PUPPI trailer and counter, so built 10 = emitted
+       8 + truncated 0 + suppressed 1 fails there. The register block also
+       assumes the frame-done and commit reports of one framer.
      - medium
-     - The PUPPI selection is made on every built candidate, apart from the
-       main one, with its own emitted, truncated and suppressed counts and
-       counters (interface specification, PUPPI candidate stream).
+     - The framer takes its suppressed count on a port of its own, which the
+       packer drives for each stream. Only the main framer's reports drive
+       the events in flight and the release of the shadow. The PUPPI
+       framer's counter increments reach the register block on ports of
+       their own, and ``FramesDoneTogether`` checks that both framers report
+       in the same cycle.
      - ``test_top_pup`` ``pup_suppression_differs`` (main suppresses 1 and
        PUPPI 2, conservation on both frames and on both sets of counters),
-       ``test_model_puppi_stream``
+       ``test_model_puppi_stream``, ``test_packer`` and ``test_framer`` (the
+       count on its own port against a different one in the descriptor)
 
 Slice port and layout partition
 -------------------------------
