@@ -61,10 +61,12 @@ GPF_UTILIZATION_gpf_puppi_vertex = 30
 GPF_UTILIZATION_gpf_cand_store = 25
 export CORE_UTILIZATION ?= $(or $(GPF_UTILIZATION_$(BLOCK)),45)
 
-# The cadence's own clock tree is about 45 ps deep, far below the neighbour
-# clock's 125 ps, so its outputs need hold buffers. The repair aims past zero
-# because it works on estimated wires and routing adds a few ps.
+# The clock trees of the cadence and the word store are 45 to 60 ps deep, far
+# below the neighbour clock's 125 ps, so their outputs need hold buffers. The
+# repair aims past zero because it works on estimated wires and routing adds a
+# few ps.
 GPF_HOLD_MARGIN_gpf_cadence = 20
+GPF_HOLD_MARGIN_gpf_cand_store = 20
 ifneq ($(GPF_HOLD_MARGIN_$(BLOCK)),)
 export HOLD_SLACK_MARGIN = $(GPF_HOLD_MARGIN_$(BLOCK))
 endif
