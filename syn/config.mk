@@ -1,3 +1,5 @@
+# One configuration for make synth (the whole instance, DESIGN_NAME gpf_top)
+# and make pnr (one unit, BLOCK and DESIGN_NAME set to the unit).
 export DESIGN_NAME = gpf_top
 export DESIGN_NICKNAME = gpf_top
 export PLATFORM = asap7
@@ -12,6 +14,7 @@ export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(GPF_FILEL
 export SDC_FILE = $(GPF_ROOT)/syn/constraints.sdc
 
 # SYNTHESIS
+# The instance keeps its hierarchy, so that make synth gives cells per unit
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
@@ -19,6 +22,7 @@ export SYNTH_MINIMUM_KEEP_SIZE = 0
 export ADDER_MAP_FILE =
 
 # MACROS
+# The register files of gpf_ram_1r1w are the platform's fake register files
 GPF_MACROS = fakeregfile_128x64 fakeregfile_64x64
 GPF_MACRO_LIBS = $(foreach m,$(GPF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export ADDITIONAL_LEFS = $(foreach m,$(GPF_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
@@ -26,30 +30,16 @@ export ADDITIONAL_LIBS = $(GPF_MACRO_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# HARD BLOCKS
-# scripts/pnr.sh sets BLOCK. The assembly takes each block of GPF_HARD_BLOCKS
-# as a macro, from the abstract LEF and the timing model per corner that
-# pnr.sh unpacks into $(WORK_HOME)/abstract from the block's files under
-# syn/blocks.
-ifneq ($(BLOCK),)
-GPF_HARD_BLOCKS ?= $(if $(filter gpf_top,$(BLOCK)),gpf_puppi_cone gpf_had_linker gpf_em_linker \
-  gpf_pf_arbiter gpf_sorter gpf_regionizer gpf_regs)
-GPF_MODELS = $(foreach b,$(GPF_HARD_BLOCKS),$(WORK_HOME)/abstract/$(b))
-export ADDITIONAL_LEFS += $(addsuffix .lef,$(GPF_MODELS))
-export ADDITIONAL_LIBS += $(addsuffix _WC.lib,$(GPF_MODELS))
-# Synthesis takes the ports of a block from its model. Its RTL stays out,
-# because read_slang hands every parameter, localparam and genvar of a module
-# it knows to the black-box instance, and a model has no parameters.
-export VERILOG_FILES := $(filter-out $(addprefix $(GPF_ROOT)/rtl/,$(addsuffix .sv,$(GPF_HARD_BLOCKS))),$(VERILOG_FILES))
-endif
-
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(GPF_MACRO_LIBS) $(addsuffix _WC.lib,$(GPF_MODELS))
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(GPF_MACRO_LIBS) $(addsuffix _BC.lib,$(GPF_MODELS))
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(GPF_MACRO_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(GPF_MACRO_LIBS)
 
-# PLACEMENT AND ROUTING
+# PLACEMENT AND ROUTING OF ONE UNIT
+# A unit is synthesized flat. rst_ni stays unbuffered until the resizer runs
+# after global placement, so recovery and removal are off until then
+# (unbuffered_reset.tcl). Routing stops at M6.
 ifneq ($(BLOCK),)
 export SYNTH_HIERARCHICAL = 0
 export CORE_ASPECT_RATIO = 1
@@ -74,16 +64,5 @@ export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP = 1
 export PRE_FLOORPLAN_TCL = $(GPF_ROOT)/syn/unbuffered_reset.tcl
 export PRE_GLOBAL_PLACE_TCL = $(GPF_ROOT)/syn/unbuffered_reset.tcl
-endif
-
-# A block routes up to M6 and has its power pins on M6, so the assembly can
-# route over it on M7 and feed its grid from there. The assembly's own
-# settings are kept apart, so that tuning them leaves the block layouts
-# current.
-ifneq ($(BLOCK),)
-ifeq ($(GPF_HARD_BLOCKS),)
 export MAX_ROUTING_LAYER = M6
-else
-include $(GPF_ROOT)/syn/assembly.mk
-endif
 endif

@@ -13,8 +13,7 @@ create_clock -name clk_i -period $clk_period $clk_port
 # arrives at 20% and an output must leave by 40%, which leaves 20% for the wires
 # between a port and a block pin.
 # An input holds for at least 2% of the period (62 ps) after its launching
-# edge, and an output may change right at its capturing edge. The assembly
-# times the real boundary paths.
+# edge, and an output may change right at its capturing edge.
 set design [current_design]
 set inputs [delete_from_list [all_inputs] $clk_port]
 set outputs [all_outputs]
