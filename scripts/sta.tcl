@@ -1,3 +1,6 @@
+# OpenSTA timing of a netlist at one corner (GPF_CORNER) for one check type
+# (GPF_CHECK), worst paths to GPF_PATHS. With GPF_SPEF (a routed unit) the
+# clocks are propagated and every check of make pnr is printed as well.
 set corner $::env(GPF_CORNER)
 set check $::env(GPF_CHECK)
 set other [expr {$check eq "max" ? "min" : "max"}]
@@ -6,7 +9,7 @@ proc figure {value} {
   return [format %.1f $value]
 }
 
-# Worst slack and total negative slack over the endpoints of one path group
+# Worst slack, total negative slack and endpoint count of one path group
 proc group_slack {group delay} {
   if {[catch {find_timing_paths -path_group $group -path_delay $delay \
     -group_path_count 1000000 -endpoint_path_count 1} ends]} {
@@ -26,7 +29,6 @@ proc group_slack {group delay} {
   return [list [figure $worst] [figure $total] [llength $ends]]
 }
 
-# LIBRARIES
 foreach lib $::env(GPF_LIBS) {
   read_liberty $lib
 }
@@ -38,9 +40,9 @@ link_design $::env(GPF_TOP)
 read_sdc syn/constraints.sdc
 
 if {[info exists ::env(GPF_SPEF)]} {
-  # Routed netlist with its clock tree and extracted wires, resets included
   read_spef $::env(GPF_SPEF)
   puts "SPEF $::env(GPF_SPEF)"
+  # The virtual neighbour clock of the unit ports has no source and stays ideal
   foreach clock [all_clocks] {
     if {[llength [get_property $clock sources]] == 0} {
       puts "VIRTUAL [get_name $clock]"
@@ -49,14 +51,13 @@ if {[info exists ::env(GPF_SPEF)]} {
       puts "PROPAGATED [get_name $clock] [get_property $clock is_propagated]"
     }
   }
-
-  # The flow switches recovery and removal off before placement, so they are
-  # set on here and not left to whatever the SDC or the tool default says.
+  # The flow switches recovery and removal off before placement
   set ::sta_recovery_removal_checks_enabled 1
 
   # PARASITICS
-  # Unused inputs and the dummy loads of the clock tree drive no wire. A name
-  # that cannot be looked up is counted, so it cannot hide a bare wire.
+  # A net without extracted parasitics counts when it drives a load. Unused
+  # inputs and the dummy loads of the clock tree drive none. A name that
+  # cannot be looked up counts, so it cannot hide a bare wire.
   with_output_to_variable annotation {report_parasitic_annotation -report_unannotated}
   set missing 0
   foreach line [split $annotation "\n"] {
@@ -83,15 +84,13 @@ if {[info exists ::env(GPF_SPEF)]} {
   puts "UNANNOTATED $missing"
 
   # UNCONSTRAINED ENDPOINTS
-  # Every block output, every flop data or reset pin and every macro input
-  # must have a required time at both check types unless it is tied off.
+  # Every output port and every input pin of a flop or macro that is not tied
+  # off needs a required time for both check types. The write clock of a
+  # register-file macro is a clock pin with no required time of its own.
   set endpoints {}
   foreach port [all_outputs] {
     lappend endpoints [sta::get_port_pin $port]
   }
-  # The write clock of a register-file macro is listed as an endpoint because
-  # its data pins name it as their clock, but it is a clock pin and has no
-  # required time of its own.
   foreach pin [sta::endpoints] {
     if {![$pin is_top_level_port] && [get_property $pin direction] eq "input"
         && ![get_property $pin is_clock]} {
@@ -133,26 +132,14 @@ if {[info exists ::env(GPF_SPEF)]} {
   puts "ASYNC $corner recovery [group_slack asynchronous max]"
   puts "ASYNC $corner removal [group_slack asynchronous min]"
 
-  # Abstract timing model of this corner alone
-  if {[info exists ::env(GPF_MODEL)]} {
-    write_timing_model $::env(GPF_MODEL)
-  }
-
-  # The other check type goes next to the paths file of the main one
-  if {![regsub "_$check\\.rpt\$" $::env(GPF_PATHS) "_$other.rpt" other_paths]} {
-    set other_paths $::env(GPF_PATHS).$other
-  }
+  # OTHER CHECK TYPE, paths next to those of the main one
+  regsub "_$check\\.rpt\$" $::env(GPF_PATHS) "_$other.rpt" other_paths
   report_checks -path_delay $other -group_path_count 10 -fields {fanout slew cap} > $other_paths
-  set slack [sta::worst_slack -$other]
-  set tns [sta::total_negative_slack -$other]
-  puts "OTHER $corner $other [figure $slack] [figure $tns]"
+  puts "OTHER $corner $other [figure [sta::worst_slack -$other]] [figure [sta::total_negative_slack -$other]]"
 } else {
   # Resets are not buffered before placement, so only data pins are timed
   set sta_recovery_removal_checks_enabled 0
 }
 
-report_checks -path_delay $check -group_path_count 10 -fields {fanout slew cap} \
-  > $::env(GPF_PATHS)
-set slack [sta::worst_slack -$check]
-set tns [sta::total_negative_slack -$check]
-puts "RESULT $corner $check [figure $slack] [figure $tns]"
+report_checks -path_delay $check -group_path_count 10 -fields {fanout slew cap} > $::env(GPF_PATHS)
+puts "RESULT $corner $check [figure [sta::worst_slack -$check]] [figure [sta::total_negative_slack -$check]]"
