@@ -14,7 +14,7 @@ help:
 	@echo "make synth    ORFS synthesis of $(TOP) on ASAP7 with OpenSTA timing (TOP=unit)"
 	@echo "make pnr      ORFS layout of one unit to detailed route in build/pnr_<unit>, timed at WC and BC (BLOCK=unit)"
 	@echo "             GPF_PNR_STEP=report times and reads a routed work folder again, GPF_PNR_DIR=folder"
-	@echo "make gls      stream test on the routed netlists of the assembly and its blocks from syn/blocks in Icarus"
+	@echo "make gls      stream test and reset check on the synthesized gpf_top of make synth in Icarus"
 	@echo "make formal   SymbiYosys proofs in formal/"
 	@echo "make clean    remove build/"
 
