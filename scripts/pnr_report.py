@@ -114,7 +114,7 @@ def sta(work, unit, corner):
         other: (slack(lines["other"][2], path), float(lines["other"][3])),
         "recovery": slack(lines["recovery"][1], path),
         "removal": slack(lines["removal"][1], path),
-        "fanout": lines["fanout"][0],
+        "fanout": lines["fanout"][0] if lines["fanout"][0] == "none" else int(lines["fanout"][0]),
     }
     for key in ("unannotated", "unconstrained", "check_setup", "slew", "capacitance"):
         figures[key] = int(lines[key][0])
@@ -205,44 +205,33 @@ def main():
         changes = "uncommitted changes" if found["modified"] == "yes" else "no uncommitted changes"
         return f"{found['revision'][:7]} ({changes})"
 
-    rows = [
-        ("setup WNS / TNS WC (ps)", "%.1f / %.1f" % worst["max"], worst["max"][0]),
-        ("hold WNS / TNS BC (ps)", "%.1f / %.1f" % best["min"], best["min"][0]),
-        ("setup WNS BC (ps)", f"{best['max'][0]:.1f}", best["max"][0]),
-        ("hold WNS WC (ps)", f"{worst['min'][0]:.1f}", worst["min"][0]),
-        ("recovery WC / BC (ps)", f"{worst['recovery']:.1f} / {best['recovery']:.1f}",
-         min(worst["recovery"], best["recovery"])),
-        ("removal BC / WC (ps)", f"{best['removal']:.1f} / {worst['removal']:.1f}",
-         min(worst["removal"], best["removal"])),
-        ("slew violations WC / BC", f"{worst['slew']} / {best['slew']}", -worst["slew"] - best["slew"]),
-        ("cap violations WC / BC", f"{worst['capacitance']} / {best['capacitance']}",
-         -worst["capacitance"] - best["capacitance"]),
-        ("fanout violations WC / BC", f"{worst['fanout']} / {best['fanout']}",
-         -sum(int(count) for count in (worst["fanout"], best["fanout"]) if count != "none")),
-        ("unconstrained endpoints", str(max(worst["unconstrained"], best["unconstrained"])),
-         -worst["unconstrained"] - best["unconstrained"]),
-        ("check_setup warnings", str(max(worst["check_setup"], best["check_setup"])),
-         -worst["check_setup"] - best["check_setup"]),
-        ("wires without parasitics", str(max(worst["unannotated"], best["unannotated"])),
-         -worst["unannotated"] - best["unannotated"]),
-        ("router DRC violations", str(flow["drc"]), -flow["drc"]),
-        ("antenna violations", str(flow["antenna"]), -flow["antenna"]),
-        ("cells (no fill or tap)", str(flow["cells"]), 0),
-        ("area (um2)", f"{flow['area']:.1f}", 0),
-        ("utilization (%)", f"{flow['utilization']:.0f}", 0),
-        ("flow run time (min)", f"{flow['minutes']:.1f}", 0),
-        ("peak memory (GB)", f"{flow['memory']:.1f}", 0),
-    ]
+    slacks = [("setup WNS / TNS WC (ps)", *worst["max"]), ("hold WNS / TNS BC (ps)", *best["min"]),
+              ("setup WNS BC (ps)", best["max"][0]), ("hold WNS WC (ps)", worst["min"][0]),
+              ("recovery WC / BC (ps)", worst["recovery"], best["recovery"]),
+              ("removal BC / WC (ps)", best["removal"], worst["removal"])]
+    counts = [(f"{title} WC / BC", worst[key], best[key]) for title, key in (
+        ("slew violations", "slew"), ("cap violations", "capacitance"), ("fanout violations", "fanout"),
+        ("unconstrained endpoints", "unconstrained"), ("check_setup warnings", "check_setup"),
+        ("wires without parasitics", "unannotated"))]
+    counts += [("router DRC violations", flow["drc"]), ("antenna violations", flow["antenna"])]
+    # (title, text, failed)
+    rows = [(title, " / ".join(f"{value:.1f}" for value in values), min(values) < 0)
+            for title, *values in slacks]
+    rows += [(title, " / ".join(map(str, values)), any(value not in (0, "none") for value in values))
+             for title, *values in counts]
+    rows += [("cells (no fill or tap)", str(flow["cells"]), False),
+             ("area (um2)", f"{flow['area']:.1f}", False),
+             ("utilization (%)", f"{flow['utilization']:.0f}", False),
+             ("flow run time (min)", f"{flow['minutes']:.1f}", False),
+             ("peak memory (GB)", f"{flow['memory']:.1f}", False)]
     print(f"{unit}, laid out at revision {state(source)}")
     if timing and timing["revision"] != source["revision"]:
         print(f"  timed again at revision {state(timing)}")
     if source.get("overrides", "none") != "none":
         print(f"  flow variables changed for this run: {source['overrides']}")
-    failed = []
-    for title, text, value in rows:
-        print(f"  {title:28} {text:>20}{'  FAILED' if value < 0 else ''}")
-        if value < 0:
-            failed.append(title)
+    for title, text, bad in rows:
+        print(f"  {title:34} {text:>16}{'  FAILED' if bad else ''}")
+    failed = [title for title, _, bad in rows if bad]
     if failed:
         sys.exit(f"pnr FAILED: {unit}: {', '.join(failed)}")
     print(f"pnr passed: {unit}")
