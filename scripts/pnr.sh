@@ -53,7 +53,7 @@ record() {
     [[ $word == BLOCK=* || $word == NUM_CORES=* || $word == GPF_* ]] || overrides+=("$word")
   done
   for word in CORE_UTILIZATION PLACE_DENSITY; do
-    [[ -z ${!word+set} ]] || overrides+=("$word=${!word}")
+    [[ -z ${!word+set} || " ${overrides[*]} " == *" $word="* ]] || overrides+=("$word=${!word}")
   done
   echo "revision $(git rev-parse HEAD)"
   echo "modified $([[ -n $status ]] && echo yes || echo no)"
