@@ -16,29 +16,12 @@ from .traffic import FIRST_BX, first_phase0, start
 EVENTS = 5
 PROGRESS_CYCLES = 500
 CONTROL_OUTPUTS = ["trk_tready_o", "had_tready_o", "em_tready_o", "mu_tready_o", "out_tvalid_o",
-                   "out_tlast_o", "pready_o", "pslverr_o"]
-# A second output lane, checked when gpf_top has it
-PUP_OUTPUTS = ["pup_tvalid_o", "pup_tlast_o"]
+                   "out_tlast_o", "pup_tvalid_o", "pup_tlast_o", "pready_o", "pslverr_o"]
+LANES = ["out", "pup"]  # the main and the PUPPI lane
 
 
 def unknown(signal):
     return bool(set(str(signal.value)) - {"0", "1"})
-
-
-def lanes(dut):
-    """(tvalid, tdata) names of each output lane of this netlist."""
-    return [(f"{lane}_tvalid_o", f"{lane}_tdata_o") for lane in ("out", "pup") if hasattr(dut, f"{lane}_tvalid_o")]
-
-
-def control_outputs(dut):
-    return CONTROL_OUTPUTS + (PUP_OUTPUTS if hasattr(dut, "pup_tvalid_o") else [])
-
-
-def lanes_ready(dut):
-    """Every output lane is always ready."""
-    dut.out_tready_i.value = 1
-    if hasattr(dut, "pup_tready_i"):
-        dut.pup_tready_i.value = 1
 
 
 @cocotb.test()
@@ -51,7 +34,8 @@ async def controls_known_after_reset(dut):
         getattr(dut, f"{name}_tdata_i").value = 0
         getattr(dut, f"{name}_tlast_i").value = 0
         getattr(dut, f"{name}_tuser_i").value = 0
-    lanes_ready(dut)
+    for lane in LANES:
+        getattr(dut, f"{lane}_tready_i").value = 1
     for name in ["psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i", "pprot_i"]:
         getattr(dut, name).value = 0
     await Timer(1, "ns")
@@ -64,21 +48,20 @@ async def controls_known_after_reset(dut):
 
     for cycle in range(16):
         await FallingEdge(dut.clk_i)
-        names = [name for name in control_outputs(dut) if unknown(getattr(dut, name))]
+        names = [name for name in CONTROL_OUTPUTS if unknown(getattr(dut, name))]
         assert not names, f"cycle {cycle} after reset: {', '.join(names)} not known"
 
 
 async def watch_outputs(dut, env):
     """Report the first cycle with an unknown control output, or unknown lane data while it is valid."""
-    outputs = control_outputs(dut)
     while True:
         await FallingEdge(dut.clk_i)
         await ReadOnly()
-        names = [name for name in outputs if unknown(getattr(dut, name))]
-        for valid, data in lanes(dut):
-            valid_handle, data_handle = getattr(dut, valid), getattr(dut, data)
-            if not unknown(valid_handle) and int(valid_handle.value) and unknown(data_handle):
-                names.append(f"{data} ({data_handle.value})")
+        names = [name for name in CONTROL_OUTPUTS if unknown(getattr(dut, name))]
+        for lane in LANES:
+            valid, data = getattr(dut, f"{lane}_tvalid_o"), getattr(dut, f"{lane}_tdata_o")
+            if not unknown(valid) and int(valid.value) and unknown(data):
+                names.append(f"{lane}_tdata_o ({data.value})")
         if names:
             env._error(f"unknown at cycle {env.cycle + 1}: {', '.join(names)}")
             return
@@ -94,13 +77,12 @@ async def report_progress(dut, env):
 
 @cocotb.test()
 async def full_occupancy_gate_level(dut):
-    """Full capacity on every link, events back to back with random lags, frames bit-exact with the model.
+    """Full capacity on every link, events back to back with random lags, both lanes always ready.
 
-    The environment of the top-level tests checks every frame of every lane
-    against the model, with its CRC, and every counter.
+    The environment of the top-level tests checks every frame of both lanes
+    bit-exact against the model, with its CRC, and the counters.
     """
     begin = time.monotonic()
-    lanes_ready(dut)
     env = await start(dut, "full_occupancy_gate_level", EVENTS + 1)
     cocotb.start_soon(watch_outputs(dut, env))
     cocotb.start_soon(report_progress(dut, env))
