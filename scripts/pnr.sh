@@ -40,24 +40,32 @@ flow_var() {
 }
 results=$work/results/asap7/$unit/base
 
-# The git revision, whether the tree had uncommitted changes, and the flow
-# variables that make passes on from its command line or that the
-# environment sets for the ?= defaults of config.mk
+# The git revision, whether the tree had uncommitted changes, and each flow
+# variable that the run changed, from the make command line or, for the ?=
+# defaults of config.mk, from the environment
 record() {
-  local status overrides=() word words=()
+  local status word words=() overrides=()
   status=$(git status --porcelain) || fail "git cannot read the state of the tree"
+  # make passes its command-line variables on after " -- " in MAKEFLAGS, with
+  # blanks escaped by a backslash, which read takes as part of the word
   if [[ ${MAKEFLAGS:-} == *' -- '* ]]; then
-    read -ra words <<<"${MAKEFLAGS#* -- }"
+    # shellcheck disable=SC2162
+    read -a words <<<"${MAKEFLAGS#* -- }"
   fi
   for word in "${words[@]}"; do
-    [[ $word == BLOCK=* || $word == NUM_CORES=* || $word == GPF_* ]] || overrides+=("$word")
+    [[ $word == BLOCK=* || $word == NUM_CORES=* || $word == GPF_* ]] || overrides+=("make $word")
   done
   for word in CORE_UTILIZATION PLACE_DENSITY; do
-    [[ -z ${!word+set} || " ${overrides[*]} " == *" $word="* ]] || overrides+=("$word=${!word}")
+    [[ -z ${!word+set} || " ${overrides[*]} " == *" make $word="* ]] ||
+      overrides+=("environment $word=${!word}")
   done
   echo "revision $(git rev-parse HEAD)"
   echo "modified $([[ -n $status ]] && echo yes || echo no)"
-  echo "overrides ${overrides[*]:-none}"
+  if ((${#overrides[@]})); then
+    printf 'override %s\n' "${overrides[@]}"
+  else
+    echo "overrides none"
+  fi
 }
 
 if [[ $step == flow ]]; then

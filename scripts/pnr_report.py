@@ -122,11 +122,13 @@ def sta(work, unit, corner):
 
 
 def record(path):
-    """revision, modified and overrides lines written by pnr.sh"""
-    found = dict(line.split(" ", 1) for line in read(path).splitlines() if " " in line)
+    """revision, modified and override lines written by pnr.sh"""
+    lines = [line.split(" ", 1) for line in read(path).splitlines() if " " in line]
+    found = dict(lines)
     if not re.fullmatch(r"[0-9a-f]{40}", found.get("revision", "")) or \
             found.get("modified") not in ("yes", "no"):
         raise Failure(f"{path} gives no revision or tree state")
+    found["override"] = [value for key, value in lines if key == "override"]
     return found
 
 
@@ -227,8 +229,8 @@ def main():
     print(f"{unit}, laid out at revision {state(source)}")
     if timing and timing["revision"] != source["revision"]:
         print(f"  timed again at revision {state(timing)}")
-    if source.get("overrides", "none") != "none":
-        print(f"  flow variables changed for this run: {source['overrides']}")
+    for override in source["override"]:
+        print(f"  flow variable changed for this layout: {override}")
     for title, text, bad in rows:
         print(f"  {title:34} {text:>16}{'  FAILED' if bad else ''}")
     failed = [title for title, _, bad in rows if bad]
