@@ -1,5 +1,4 @@
 # shellcheck shell=bash
-# Helpers sourced by the scripts of the make targets
 
 # Fail on any missing source of a file list
 require_sources() {

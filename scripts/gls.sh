@@ -1,7 +1,4 @@
 #!/usr/bin/env bash
-# make gls: the top-level stream test and the reset check on the synthesized
-# netlist of the whole instance (from make synth) in Icarus, zero delay, every
-# flop starting at X
 set -euo pipefail
 cd "$(dirname "$0")/.."
 

@@ -1,8 +1,4 @@
 #!/usr/bin/env bash
-# make pnr BLOCK=<unit>: lays out one unit with the OpenROAD flow to detailed
-# route and extraction in build/pnr_<unit> (or GPF_PNR_DIR), times the routed
-# netlist with its SPEF at WC and BC and prints its figures. With
-# GPF_PNR_STEP=report an already routed work folder is timed and read again.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 source scripts/common.sh

@@ -1,13 +1,4 @@
 #!/usr/bin/env python3
-"""Figures of one routed unit from its work folder, failing on any violation.
-
-usage: pnr_report.py <work folder> <unit>
-
-Reads source_<unit>.txt (revision of the layout), sta_<unit>_WC.log and
-sta_<unit>_BC.log (scripts/sta.tcl on the routed netlist with its SPEF), and
-the flow's 6_report.log, 5_2_route.log, 5_route_drc.rpt and step logs. A file,
-section or figure that is missing or cannot be parsed is a failure.
-"""
 
 import re
 import sys

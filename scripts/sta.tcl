@@ -1,6 +1,3 @@
-# OpenSTA timing of a netlist at one corner (GPF_CORNER) for one check type
-# (GPF_CHECK), worst paths to GPF_PATHS. With GPF_SPEF (a routed unit) the
-# clocks are propagated and every check of make pnr is printed as well.
 set corner $::env(GPF_CORNER)
 set check $::env(GPF_CHECK)
 set other [expr {$check eq "max" ? "min" : "max"}]

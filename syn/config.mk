@@ -1,5 +1,3 @@
-# One configuration for make synth (the whole instance, DESIGN_NAME gpf_top)
-# and make pnr (one unit, BLOCK and DESIGN_NAME set to the unit).
 export DESIGN_NAME = gpf_top
 export DESIGN_NICKNAME = gpf_top
 export PLATFORM = asap7
