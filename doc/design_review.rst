@@ -233,17 +233,17 @@ bit for bit, while an exchange of two slice numbers is harmless. The top-level
 tests were not run for this review, and no such fault was planted there.
 
 Every block output is driven by a flop, except ``prdata_o`` and ``pslverr_o``
-of ``gpf_regs``. ``commit_take_o`` is not a block output, because the cadence
-is laid out flat in the assembly. The block port budgets add up as stated
+of ``gpf_regs`` and ``commit_take_o`` of the cadence, which the SDC gives
+budgets of their own. The block port budgets add up as stated
 (block output by 20%, block input at 40%), the APB budgets at the block and at
 the instance leave 10% for each wire crossing, and ``rst_ni`` has recovery and
 removal checks from the resizer on and in the final timing, with no false path
 or disabled arc anywhere in the flow. No block input was found that cannot
 reach its flops within its budget. ``gpf_pf_arbiter`` and ``gpf_regionizer``
 were timed only after global placement, before the resizer buffers their
-high-fanout nets, and the assembly has not been placed, so the paths through
-the flat units are not yet timed. The faults below are open and go to the
-owners of the files.
+high-fanout nets. Since then every unit has been laid out on its own, and no
+assembled layout times the paths between units. The faults below were open at
+the time of the review.
 
 .. list-table::
    :header-rows: 1
@@ -290,7 +290,8 @@ owners of the files.
      - The register-file macros have one typical timing view (a fixed 218 ps
        clock-to-output and 50 ps setup and hold), and ``syn/config.mk`` reads
        it at both corners. Macro paths in ``gpf_regionizer``,
-       ``gpf_pf_arbiter`` and the assembly are timed at neither real corner.
+       ``gpf_pf_arbiter`` and the other units with a register file are timed
+       at neither real corner.
      - low
      - The PDK has no other view. State it in the layout notes and the known
        issues. Open.
@@ -313,17 +314,17 @@ owners of the files.
        of the period inside the block.
      - low
      - Name it in the layout notes. It is not the worst path of the placed
-       block, so the SDC can stay. Fixed (layout notes, Port budgets).
+       block, so the SDC can stay. Fixed (layout notes, Constraints).
      - ``make pnr BLOCK=gpf_regs`` (report ``3_detailed_place.rpt``, worst
        path ``paddr_i`` to ``prdata_o`` at +272.6 ps)
    * - L7
      - ``make pnr`` reruns a step only when the RTL, the SDC or a library
-       changed. After a change of ``syn/config.mk``, ``unbuffered_reset.tcl``
-       or ``pdn_top.tcl`` the old results stay, and the figures mix
+       changed. After a change of ``syn/config.mk`` or ``unbuffered_reset.tcl``
+       the old results stay, and the figures mix
        versions. The ``gpf_sorter`` layout in progress was floorplanned with
        the first ``unbuffered_reset.tcl``, so its floorplan report times
        recovery and removal, while that of ``gpf_puppi_cone`` does not.
      - low
      - Remove the block's results before a run, or make the flow files
-       dependencies of the first step. Fixed (layout notes, Running).
+       dependencies of the first step. Fixed (layout notes, Laying out a unit).
      - ``make pnr BLOCK=gpf_sorter`` (report ``2_floorplan_final.rpt``)

@@ -129,9 +129,10 @@ driver of ``rst_ni`` included, is expected to hang on the same balanced clock
 tree, so its edge arrives together with ours. Every output except
 ``prdata_o`` and ``pslverr_o`` comes straight from a flop. These two answer in
 the APB access phase from ``paddr_i`` and the other APB inputs without a
-register, so the APB master and the read decode share the period. The layout
-constraints (``make pnr``) assume the figures below, in picoseconds after that
-edge, and the integrator's logic and wires must meet them.
+register, so the APB master and the read decode share the period. The
+constraints of the instance (``make synth``) assume the figures below, in
+picoseconds after that edge, and the integrator's logic and wires must meet
+them.
 
 .. list-table::
    :header-rows: 1

@@ -728,8 +728,8 @@ The layout flow, STA and the tests enforce these rules, and no script of ours
 reads the source for them. The synthesis step of the flow stops on an inferred
 memory over 4,096 bits (``make synth``, ``make pnr``), and ``make pnr`` lays
 out one cone slice as its own block. STA of a block layout gives each output
-20% of the period from its launching flop to the block pin (layout notes, Port
-budgets), so logic behind an output flop must fit in that share, which STA
+20% of the period from its launching flop to the block pin (layout notes,
+Constraints), so logic behind an output flop must fit in that share, which STA
 checks but does not forbid. A check that reads the wrong iteration of a loop
 shows only where a test drives that iteration apart from the first, as
 ``test_assertion_faults`` does for the flag rule of parity 1.
