@@ -410,6 +410,26 @@ except ``puppi_accuracy``. The tests ``puppi_edges``,
    * - ``FrameDroppedWithBufferPastLimit``
      - Frame dropped with 49 words waiting
      - ``buffer_at_limit``
+   * - ``MainTruncated``
+     - Main frame with 46 candidates and a truncated count above 0
+     - ``truncation_ties``
+   * - ``PupFrameDropped``
+     - PUPPI frame dropped at its decision
+     - ``pup_lane_stalls_drop_frames``
+   * - ``PupFrameFlaggedAfterDrop``
+     - PUPPI frame header with the dropped flag
+     - ``pup_lane_stalls_drop_frames``
+   * - ``PupTruncated``
+     - PUPPI frame with 46 candidates and a truncated count above 0
+     - ``pup_truncation_ties``
+   * - ``KeptOnlyByPuppi``
+     - A built candidate that the PUPPI selection keeps and the main one
+       suppresses
+     - ``single_stream_candidates``
+   * - ``KeptOnlyByMain``
+     - A built candidate that the main selection keeps and the PUPPI one
+       suppresses
+     - ``single_stream_candidates``
    * - ``TrackCrossingMismatch``
      - ``bx_mismatch`` on the track link
      - ``crossing_mismatch_each_link``
@@ -711,7 +731,7 @@ file.
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` (298 tests passed) gave the figures below.
+The last run of ``make coverage`` (353 tests passed) gave the figures below.
 A line point is a Verilator block, so the counts are blocks, not source lines.
 
 .. list-table::
@@ -728,10 +748,10 @@ A line point is a Verilator block, so the counts are blocks, not source lines.
      - 100% (44 of 44)
      - 97.22% (35 of 36)
    * - Instance
-     - 100% (463 of 463)
-     - 99.82% (549 of 550)
+     - 100% (471 of 471)
+     - 99.82% (551 of 552)
    * - Cover points
-     - 81 of 81 reached
+     - 87 of 87 reached
      -
 
 The one uncovered point is shown unreachable below. The report lists 198
@@ -770,10 +790,10 @@ We know of these limits of the measurement:
 Planned work
 ------------
 
-- Make the repair after global route work with CUGR's routes, then route,
-  sign off and keep the assembly on the kept abstracts (``make pnr
-  BLOCK=gpf_top``, see the layout notes in ``syn/``).
-- The gate-level stream test on the routed instance (``make gls``).
+The later hardware work of the requirements follows the PUPPI candidate lane,
+one feature at a time: halo exchange between neighbouring instances, a
+seeded-cone jet and missing-HT stage on the serialized stream, a tau candidate
+builder, and per-region occupancy histograms readable over APB.
 
 Known issues
 ------------
@@ -788,11 +808,13 @@ suite.
 
    * - Item
      - Reason
-   * - Synthesis timing is pre-placement
-     - ``make synth`` times the netlist with an ideal clock and no wire load.
-       The seven kept blocks have routed margins at both corners, which the
-       layout notes give under Figures (``make pnr BLOCK=<block>``). The
-       instance has none until the assembly is placed and routed.
+   * - Paths between units are budgeted, not timed
+     - ``make synth`` times the instance with an ideal clock and no wire
+       load. Each unit is laid out and timed on its own against the port
+       budgets of the SDC (``make pnr BLOCK=<unit>``), and no assembled layout
+       of the instance is made, so no run times a path from one unit's flop
+       to another's through both clock trees and the wires between them, nor
+       the instance ports through real wires.
    * - Two outputs are not registered
      - ``commit_take_o`` of the cadence must act in the decision cycle, and
        ``prdata_o``/``pslverr_o`` of the register block answer in the APB
@@ -869,31 +891,11 @@ suite.
        to 607 neutrals per band (241 in band 3). A median of 1920 is not
        tried in band 3, and each edge of the range appears in one band only.
    * - PUPPI cone slice above the cell budget
-     - Each ``gpf_puppi_cone`` slice synthesizes to 35,065 to 35,318 cells
-       (``make synth`` at revision 719be17) against the plan's 30,000. In an
-       earlier run, at about 34,800 cells per slice, the eight 512-entry
-       reciprocal lookups took about 4,800 of them.
-   * - Synthesis figures before the last RTL change
-     - The ``make synth`` figures of the instance (cells per unit and the
-       slacks at both corners) come from revision 719be17. A later change to
-       an assertion in ``gpf_puppi_recip.sv`` (revision 7ac1073) leaves the
-       file the same when preprocessed with ``SYNTHESIS``, as the layout
-       digest reads it. The PUPPI lane then changed ``gpf_packer``,
-       ``gpf_framer``, ``gpf_regs`` and ``gpf_top``, which now holds a second
-       sorter, word store and framer. The instance has not been synthesized
-       with them, so its figures and those of these units are not current.
-   * - PUPPI lane at the top level
-     - The top-level environment neither drives ``pup_tready_i`` nor checks
-       the PUPPI lane. The input holds 0 in those builds, so every PUPPI frame
-       after the first two of a run is dropped, and no PUPPI frame, counter or
-       latency is compared with a model there. ``PupFrameFlaggedAfterDrop``
-       cannot be reached while the lane takes no word, and ``make coverage``
-       fails on it until the environment drives the lane. ``PupTruncated``
-       and ``KeptOnlyByMain`` were not reached by ``test_top_stream`` and
-       ``test_top_backpressure``, and the other tests have not been run on
-       the coverage models with these points. The PUPPI selection, its
-       suppressed count and the framer at the PUPPI tags are checked by the
-       unit tests of the packer and the framer and by the framer proofs.
+     - Each ``gpf_puppi_cone`` slice synthesizes to 34,683 to 35,556 cells
+       (``make synth``) against the plan's 30,000. In an earlier run, at
+       about 34,800 cells per slice, the eight 512-entry reciprocal lookups
+       took about 4,800 of them. The slice is laid out whole and meets every
+       check.
    * - Time-zero clock edge in unit testbenches
      - With random initial values a unit testbench can see a clock edge at
        time 0 with ``rst_ni`` high. The linkers, the track claim and the link
@@ -960,76 +962,49 @@ suite.
        counter flops through cocotb, because traffic cannot reach the limit.
        The model's counter bank is replaced for that test so that the preload
        enters as one increment.
-   * - Hold margin before clock tree
-     - The hold slack at the fast corner is +1.3 ps on the synthesized
-       instance with an ideal clock (``make synth`` at revision 719be17, with
-       the current SDC). Synthesized alone (``make synth TOP=<unit>``), the
-       arbiter kept +4.2 ps, on a flop that drives the read address of a
-       register-file macro (library hold 50 ps), and the weight unit
-       +16.3 ps, on an input port that drives a macro's write data. Both unit
-       figures were given at revision 2c5c7e1, before the block ports were
-       timed against the neighbour clock. The routed arbiter holds +19.2 ps
-       at BC (``make pnr BLOCK=gpf_pf_arbiter``, kept). The weight unit sits
-       in the flat part of ``gpf_top``, so its real figure comes with the
-       assembly.
-   * - Assembly not closed
-     - All seven blocks are routed with the current SDC, meet every check at
-       both corners and are kept in ``syn/blocks`` (``make pnr``). The
-       assembly (``make pnr BLOCK=gpf_top``) ran six times (layout notes,
-       Assembly runs) and is not signed off or kept, so the instance has no
-       signed-off routed figures. FastRoute did not converge on the channels between
-       the blocks, and CUGR did, but the resizer could not rebuild a net from
-       CUGR's routes, so the repair after global route was skipped. The last
-       run routed every net with no router violation and meets setup at both
-       corners, recovery and removal, but fails hold (-71.0 ps at BC, TNS
-       -8,838.5 ps) and has 126 slew violations at WC and 43 at BC, which
-       that repair would have taken. Detailed route of the assembly takes
-       about 23 GB with seven threads.
-   * - Gate-level test of the routed instance
-     - ``make gls`` simulates only kept routed netlists, and it fails while
-       the assembly is not kept. With the flat part of ``gpf_top`` from the
-       RTL and every block from its routed netlist (``GPF_GLS_FLAT=rtl make
-       gls``), both tests pass, bit-exact with the model for 60 events, so
-       the routed blocks are covered but the flat part is simulated only as
-       RTL. The run sends one kind of traffic (full occupancy, lane always
-       ready) and no APB writes.
-   * - Unused block inputs left open
-     - The assembly leaves a block input unconnected when the block's model
-       has no arc at it (about 8,400 of them, mostly bits of ``cfg_i``).
-       ``test_kept_layouts`` shows for every kept block that these inputs are
-       exactly those that nothing reads in its routed netlist. The block
-       netlists still declare them, and the routed assembly would tie them to
-       unconnected wires (``_NC``), which Icarus drives with z.
-   * - Exempt block pins in the assembly
-     - A block timing model has no arc at an input that the block does not
-       use and none to an output that it ties off, so ``scripts/sta.tcl``
-       counts such an input, and an endpoint reached only from such an
-       output, as unconstrained in the assembly. ``make pnr BLOCK=gpf_top``
-       exempts exactly the endpoints that ``scripts/sta_exempt.tcl`` lists
-       (layout notes, Assembly). On the synthesized assembly netlist with
-       every block input connected, run by hand without parasitics,
-       ``sta.tcl`` gave 8,421 unconstrained endpoints at each corner and
-       ``sta_exempt.tcl`` listed the same 8,421, of which 8,375 were unused
-       block inputs, which the assembly now leaves open. The exemption trusts
-       the models, so a model that lost the arc of a used pin would be taken
-       for an unused or tied pin. No routed assembly has been signed off with
-       it yet.
-   * - Clock tree of the assembly
-     - The register tree of the assembly's flat part is 10 to 11 buffers deep
-       and the block pins hang on a tree of their own, which the flow
-       balances with delay buffers against the block insertion delays of the
-       models. After clock tree synthesis the setup skew was 418 ps and hold
-       was repaired with 3,304 buffers, with the instance ports timed from the
-       clock pin of the flop behind ``out_tvalid_o``. After CUGR the clock
-       net to ``u_regionizer`` had a 487 ps slew at BC, which the skipped
-       repair after global route would have buffered.
+   * - Thin hold margins
+     - The synthesized instance holds +1.3 ps at BC on an ideal clock
+       (``make synth``). After routing, the hold slack at BC is +0.7 ps in
+       the track link receiver, +2.7 ps in the weight unit, +3.2 ps in the
+       muon link receiver and +3.5 ps in the vertex unit (``make pnr``), each
+       on a unit output timed against the neighbour clock. The register
+       files have one typical view, so the macro paths of these margins are
+       not timed at the real corners.
    * - One latency for every neighbour
-     - A block times its ports against a neighbour clock 125 ps behind the
-       edge of ``clk_i``, while the kept block trees reach their flops 93 to
-       200 ps after their clock pin at BC and 155 to 285 ps at WC. A block
-       sign-off therefore assumes when a neighbour launches and captures, and
-       only the assembly, which times each boundary path from one flop to
-       the other through both trees, shows the real margin.
+     - A unit times its ports against a neighbour clock 125 ps behind the
+       edge of ``clk_i``. The larger units reach their flops 93 to 285 ps
+       after their clock pin, while the trees of the cadence and the word
+       store are 45 to 60 ps deep. The cadence and the word
+       store need a hold margin of 20 ps in the repair to meet hold at their
+       outputs (``config.mk``). A unit sign-off therefore assumes when a
+       neighbour launches and captures, and no run shows the real margin of
+       a path between units.
+   * - Unit layouts at several revisions
+     - Each unit's figures come from ``make pnr`` at the revision named in the
+       layout notes, from cae2dce to 4d43169. A unit keeps them while its
+       synthesized RTL, the SDC and its effective configuration are
+       unchanged, which we checked by the git history of ``rtl/`` and by
+       printing the flow variables of every unit before and after the flow
+       scripts were rewritten. Eight layouts ran with the earlier scripts and
+       were read again with the current ``scripts/pnr_report.py``. The
+       versions of the flow and its tools are not recorded.
+   * - Second instances share a layout
+     - The hadronic and electromagnetic link receivers, the PUPPI framer (only
+       its two tag constants differ) and the second sorter and word store are
+       not laid out on their own. The track and the muon link receivers are.
+   * - Scripts above the aimed size
+     - ``scripts/`` and the Tcl of ``syn/`` hold about 1,600 lines against the
+       1,500 aimed at, of which the fault runner and the coverage reader take
+       about 700.
+   * - Register checker compares one settings port
+     - ``ShadowAtCommit`` and ``EventConfigAtStart`` compare ``cfg_o`` with
+       the content at the ``COMMIT`` write but not ``pup_cfg_o``. The register
+       proof compares both, and the PUPPI settings are checked at every event
+       through the frames of ``pup_thresholds_commit_mid_run``.
+   * - Gate level on the synthesized netlist
+     - ``make gls`` runs the synthesized netlist of the whole instance with
+       zero delay, not the routed netlists of the units, for six events with
+       both lanes always ready and no APB write. It runs outside CI.
    * - No fanout limit
      - Neither the ASAP7 libraries nor the SDC set a maximum fanout, so the
        fanout check of ``make pnr`` has no limit to check and reports none.
@@ -1037,52 +1012,6 @@ suite.
      - ``make pnr`` fails on a net with loads but no extracted parasitics and
        on router violations. It does not check that the extracted network of
        a net reaches every pin of that net.
-   * - Block timing model after timing queries
-     - OpenSTA writes a different model once the design has been timed. In
-       ``scripts/sta.tcl`` the model follows the routed checks, and its clock
-       to output delays are about 14 ps (WC) and 6 ps (BC) longer than the
-       routed path report (``trk_valid_o`` of the routed trial PE at WC:
-       267.4 ps in the path report, 280.4 ps from the model). A model written
-       before any query agrees within 2 ps, but the slacks reported after it
-       then come out about 1 ps better than in a clean run (``gpf_sorter``
-       setup at WC: 274.7 against 273.9 ps). The model is pessimistic for the
-       assembly and is kept in this order.
-   * - Flow timing model at the fast corner
-     - The flow's abstract writes one model per corner, but its BC model came
-       out with the WC delays (242 ps against 120 ps from OpenSTA at BC alone
-       on one output). ``make pnr`` writes both models from OpenSTA itself.
    * - Register-file macros in one view
      - The macros have one typical timing view, read at both corners (design
        review L4).
-   * - Inputs of the layout digest
-     - The digest of a kept layout (``scripts/layout_digest.sh``) covers the
-       block's RTL as synthesis reads it, ``config.mk``, ``constraints.sdc``,
-       ``unbuffered_reset.tcl`` and ``scripts/sta.tcl``, but not the versions
-       of the flow and its tools. Any byte change of those four files,
-       comments and the assembly-only branch of the SDC included, makes every
-       kept layout stale. Only arguments to ``pnr.sh``, variables on the
-       ``make pnr`` command line and ``CORE_UTILIZATION``, ``PLACE_DENSITY``
-       and ``GPF_HARD_BLOCKS`` from the environment are recorded as flow
-       overrides. Other defaults that the flow's own makefiles set with
-       ``?=`` can still be changed from the environment unrecorded.
-   * - Layouts kept from an earlier record
-     - A layout started before its work folder held a record of its flow
-       variables is kept with ``GPF_SOURCE_TREE`` and a MANIFEST that says
-       ``overrides not recorded``. This holds for the EM linker, the
-       arbiter, the regionizer and the register block. Their floorplan
-       utilization (45%) and placement density (0.60), the defaults of
-       ``config.mk``, were checked by hand in the floorplan and global
-       placement logs of each. The cone, the hadronic linker and the sorter
-       carry their own record with no override.
-   * - Early abstract guard
-     - An early abstract written into a work folder that holds a routed
-       layout replaces that layout's timing models, and its stage file is
-       the only guard. Kept text files have the work folder, the tree and
-       ``$FLOW_HOME`` replaced, and other absolute paths are left as they
-       are.
-   * - Layout files in the repository
-     - ``syn/blocks`` holds the routed netlists, abstract LEFs, timing models
-       and flow logs of the kept layouts, which the requirements list as out
-       of scope. They are kept at the request of the layout decisions, so
-       that the assembly and the gate-level test read the signed-off files on
-       any machine, and this awaits the customer's confirmation.
