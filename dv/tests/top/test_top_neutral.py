@@ -4,11 +4,11 @@ from collections import Counter
 import cocotb
 import pytest
 from gpf_model import Model, Trace, generator
-from gpf_model.formats import CAPACITY, LINKS, Cluster, Muon, Track, Vertex
+from gpf_model.formats import CAPACITY, LINKS, Cluster, Muon, Track
 
 from . import checks
-from .traffic import (FIRST_BX, LEAD_IN, address, commit, first_phase0, physics_commits_mid_run, run_module, start,
-                      wait_not_busy)
+from .traffic import (FIRST_BX, LEAD_IN, address, commit, event_list, first_phase0, physics_commits_mid_run,
+                      run_module, start, wait_not_busy)
 
 EVENTS = 1000
 VERTEX_Z0 = 40
@@ -55,15 +55,6 @@ def word_position(word):
     return (eta - 0x1000 if eta & 0x800 else eta, phi - 0x800 if phi & 0x400 else phi)
 
 
-def event_list(contents):
-    """An empty lock event, which sends no frame, then one event per content."""
-    bxs = generator.bx_sequence(FIRST_BX, len(contents) + 1)
-    events = [generator.EventObjects(bx=bxs[0], vertex=Vertex(VERTEX_Z0))]
-    for bx, content in zip(bxs[1:], contents):
-        events.append(generator.EventObjects(bx=bx, vertex=Vertex(VERTEX_Z0), **content))
-    return events
-
-
 def pair_up(events, result, frames):
     """Model event and frame of every event after the lock event."""
     model = {event.bx: event for event in result.events}
@@ -78,7 +69,7 @@ def pair_up(events, result, frames):
 def model_only(name):
     """The case run through the model alone, with its frames in place of the lane."""
     contents, settings, _ = DIRECTED[name]()
-    events = event_list(contents)
+    events = event_list(contents, VERTEX_Z0)
     apb, cycle = [], 10
     for register, value in list((settings or {}).items()) + ([("COMMIT", 1)] if settings else []):
         apb.append((cycle, True, address(register), value, 0xF))
@@ -101,7 +92,7 @@ async def run_directed(dut, name):
     if settings:
         await commit(env, settings)
         await wait_not_busy(env)
-    events = event_list(contents)
+    events = event_list(contents, VERTEX_Z0)
     env.plan(generator.stream(events, max(first_phase0(env), env.cycle + LEAD_IN)), exact=True)
 
     failure = None

@@ -3,7 +3,7 @@ import numpy as np
 import pytest
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from gpf_model import Model, Trace, generator, puppi
-from gpf_model.formats import THRESHOLD_CLASS, Cluster, Track, Vertex, is_charged, pack_candidate
+from gpf_model.formats import THRESHOLD_CLASS, Cluster, Track, is_charged, pack_candidate
 from gpf_model.framer import OutputBuffer, build_frame
 from gpf_model.packer import output_fields
 from gpf_model.regs import RESET_CONFIG
@@ -12,8 +12,8 @@ from . import checks
 from . import stimulus as st
 from .env import TopEnv
 from .registers import COUNTERS, REG, pup_suppress
-from .traffic import (FIRST_BX, LEAD_IN, commit, cycles_for, first_phase0, random_events, rng_for, run_module, start,
-                      wait_not_busy)
+from .traffic import (FIRST_BX, LEAD_IN, commit, cycles_for, event_list, first_phase0, random_events, rng_for,
+                      run_module, start, wait_not_busy)
 
 LATENCY = 256
 SLOTS = 46
@@ -217,15 +217,6 @@ def track(eta, phi, pt, z0=VERTEX_Z0, charge=1):
 
 def cluster(eta, phi, pt, quality=3):
     return Cluster(pt=pt, eta=eta, phi=phi, quality=quality)
-
-
-def event_list(contents):
-    """An empty lock event, which sends no frame, then one event per content."""
-    bxs = generator.bx_sequence(FIRST_BX, len(contents) + 1)
-    events = [generator.EventObjects(bx=bxs[0], vertex=Vertex(VERTEX_Z0))]
-    for bx, content in zip(bxs[1:], contents):
-        events.append(generator.EventObjects(bx=bx, vertex=Vertex(VERTEX_Z0), **content))
-    return events
 
 
 def lane_for_weight(low, high, config=RESET_CONFIG, band=0):
@@ -461,7 +452,7 @@ async def run_directed(dut, name):
     env = await start(dut, name, len(contents) + 2)
     await commit(env, settings)
     await wait_not_busy(env)
-    events = event_list(contents)
+    events = event_list(contents, VERTEX_Z0)
     env.plan(generator.stream(events, max(first_phase0(env), env.cycle + LEAD_IN)), exact=True)
 
     failure = None
@@ -486,7 +477,7 @@ def model_only(name):
     for register, value in list(settings.items()) + [("COMMIT", 1)]:
         apb.append((cycle, True, REG[register], value, 0xF))
         cycle += 3
-    events = event_list(contents)
+    events = event_list(contents, VERTEX_Z0)
     phase0 = cycle + 40
     result = Model().run(Trace(ready_cycle=0, beats=generator.stream(events, phase0), apb=apb,
                                end_cycle=phase0 + 48 * len(events) + 400))

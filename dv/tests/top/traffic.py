@@ -5,6 +5,7 @@ import numpy as np
 
 from common.runner import run_cocotb
 from gpf_model import Model, generator
+from gpf_model.formats import Vertex
 
 from . import stimulus as st
 from .env import FRAME_WORDS, TopEnv
@@ -41,6 +42,15 @@ def first_phase0(env):
 def random_events(rng, count, region=None, first_bx=FIRST_BX, **kwargs):
     region = region or st.Region()
     return [st.random_event(rng, st.bx_advance(first_bx, k), region, **kwargs) for k in range(count)]
+
+
+def event_list(contents, vertex_z0):
+    """An empty lock event, which sends no frame, then one event per content."""
+    bxs = generator.bx_sequence(FIRST_BX, len(contents) + 1)
+    events = [generator.EventObjects(bx=bxs[0], vertex=Vertex(vertex_z0))]
+    for bx, content in zip(bxs[1:], contents):
+        events.append(generator.EventObjects(bx=bx, vertex=Vertex(vertex_z0), **content))
+    return events
 
 
 def set_header_bx(event, link, bx):
