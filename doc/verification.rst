@@ -731,7 +731,7 @@ file.
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` (353 tests passed) gave the figures below.
+The last run of ``make coverage`` (289 tests passed) gave the figures below.
 A line point is a Verilator block, so the counts are blocks, not source lines.
 
 .. list-table::
@@ -782,10 +782,8 @@ We know of these limits of the measurement:
 - The rule finds checker code by its text. Checker logic written outside the
   macros, the assertion statements and the ``SYNTHESIS`` and ``FORMAL`` regions
   counts as RTL.
-- The pytest session of the last run took 827 s of wall time with two
-  workers (``JOBS=2 .ci/run`` on a clean clone, held to two cores beside
-  running layouts). An earlier run took 1,398 s with two workers under a load
-  average of about 20, with 539 s for ``puppi_accuracy`` alone.
+- The pytest session of the last run took 988 s of wall time with two
+  workers (``JOBS=2 .ci/run`` on a clean clone, held to two cores).
 
 Planned work
 ------------
@@ -859,11 +857,10 @@ suite.
        a drawn fault.
    * - CI run time
      - The last ``.ci/run``, on a clean clone with an empty HOME and
-       ``JOBS=2``, held to two cores of the machine by ``taskset`` while
-       layouts ran on the other six, took 25 min 51 s. The pytest session of
-       ``make coverage`` took 13 min 47 s for 322 tests, so lint, test and
-       elaboration together miss the ten minutes aimed at. ``make mutants``
-       took about 7 minutes and ``make formal`` about 4. ``puppi_accuracy``
+       ``JOBS=2``, held to two cores of the machine by ``taskset`` while a
+       synthesis ran on others, took 30 min 0 s. The pytest session of
+       ``make coverage`` took 16 min 28 s for 289 tests, so lint, test and
+       elaboration together miss the ten minutes aimed at. ``puppi_accuracy``
        and the five ``puppi_range_*`` runs take about 19 minutes of worker
        time. A machine with two cores of its own has not been timed.
    * - Accuracy at a small RMS

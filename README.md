@@ -62,7 +62,129 @@ in [doc/design_review.rst](doc/design_review.rst) and the test plan with the
 known issues in [doc/verification.rst](doc/verification.rst). Software includes
 [sw/gpf_regs.h](sw/gpf_regs.h).
 
-@@RESULTS@@
+## Measured results
+
+### Release 1.0 and the PUPPI candidate lane
+
+Every feature of the requirements' release 1.0 is built and tested at the top
+level, and the PUPPI candidate lane, the first piece of the later hardware
+work, is built and tested on both lanes. The known issues list no data
+corruption or hang. The instance is laid out unit by unit from one
+configuration and one SDC (`make pnr BLOCK=<unit>`), and every unit meets
+setup at WC, hold at BC, recovery and removal of `rst_ni`, slew and
+capacitance, with no router DRC violation. No assembled layout of the instance
+is part of the release. `make synth` times the whole instance on an ideal
+clock.
+
+These targets are missed, or met only in part:
+
+- The ten minutes aimed at for lint, test and elaboration are missed, because
+  the pytest session of `make coverage`, which stands in for `make test` in
+  CI, took 16 min 28 s for 289 tests on two cores.
+- The commit rules of the register proof are only partly restated as
+  concurrent assertions. No assertion requires `commit_now_o` when a commit
+  waits with nothing in flight, and the scoreboards check it instead.
+- `make pnr` checks that no routed net lacks extracted parasitics, but not
+  that the extracted network of a net reaches every pin of that net.
+- The instance's ports and the paths between units are timed only against
+  the port budgets of the SDC, because no assembled layout is made.
+- Each PUPPI cone slice synthesizes to about 35,000 cells, over the project's
+  own budget of about 30,000 cells per unit, which is not a requirement.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Latency, first input word to frame header | at most 320 cycles, same for every event | 256 on every event of both lanes | `make test` (`test_top_stream`, `test_top_neutral`, `test_top_puppi`, `test_top_pup`) |
+| Throughput, full occupancy | 1,000 consecutive events accepted at the 48-cycle cadence with no input stall, one frame per cadence | 1,000 events, tready never low, one frame per 48 cycles on each lane, with every candidate class | `make test` (`full_occupancy_1000`, `full_physics_1000`, `puppi_full_occupancy`, `pup_full_occupancy_1000`) |
+| Frames bit-exact against the reference model, CRC against zlib | every frame | every frame of both lanes in every top-level test | `make test` |
+| Order and conservation | pt non-increasing with the stated tie-break, emitted + truncated + suppressed = built | every frame of both lanes in every top-level test (NumPy lexsort on pt and id, the input index through the model), each lane with its own counts | `make test` |
+| Backpressure past the output buffer | whole event dropped, flagged and counted, never lost silently | all pass on each lane alone and on both at once (`long_stalls_drop_frames`, `buffer_at_limit`, `pup_lane_stalls_drop_frames`, `main_lane_stalls_pup_unaffected`, `both_lanes_stall`), cover points `FrameDropped`, `FrameFlaggedAfterDrop`, `PupFrameDropped` and `PupFrameFlaggedAfterDrop` reached | `make test`, `make coverage` |
+| Corner cases of the requirements | each one bit-exact | all pass, ties at the cut on both lanes (`truncation_ties`, `pup_truncation_ties`), halo and phi wrap (`halo_edges`, `phi_wrap`), empty after full (`empty_after_full`), pt past the range (`pt_out_of_range`, `neutral_pt_range`), truncated input (`truncated_each_link`), thresholds rewritten mid-run (`commit_mid_run`, `pup_thresholds_commit_mid_run`) | `make test` |
+| Reset | no port accepts a transfer while the logic behind it is in reset, reset in mid-traffic, an access in the first cycle after reset ends | all pass (`reset_mid_traffic`, `pup_reset_mid_traffic`, `apb_read_first_cycle`, `apb_write_first_cycle`, `pup_access_first_cycle`, `link_header_first_cycle`, `random_initial_state`), and every top-level test fails on a link tready, `out_tvalid_o`, `pup_tvalid_o` or `pready_o` high while `rst_ni` is low | `make test` |
+| PUPPI weight within 2/256 of float64 | at least 99% of neutrals, every miss printed | 100% of 11,233 neutrals, every weight read at the weight unit's output (8,221 also in frames), no miss, and 100% of the 8,225 partially weighted neutrals | `make test` (`puppi_accuracy`) |
+| PUPPI accuracy across the stated median (640 to 1,920) and RMS (256 to 1,024) range | at least 99% of neutrals at each edge and the middle | 100% at all five settings, 2,449 neutrals each, no miss, and no miss among the 1,567 to 1,860 partially weighted per setting | `make test` (`puppi_range_*`) |
+| PUPPI accuracy with a different median and RMS per eta band | at least 99% of neutrals | 100% of 1,345 neutrals in four bands (201 to 607 per band) and of the 945 partially weighted, no miss in any band | `make test` (`puppi_four_bands`) |
+| The two streams suppress differently (design review P1) | conservation on both frames and both sets of counters | main suppresses 1 and the PUPPI stream 2 in the minimal event, both conserve, and so do `CAND_*` and `PUP_CAND_*` | `make test` (`pup_suppression_differs`) |
+| One-line RTL faults caught | 30 faults drawn across the units, half in control logic, each killed or proved equivalent, at most two waived | 57 faults, 21 in control logic, of which 49 killed, 6 proved equivalent by eqy and 2 waived (M14, M31). The six newest (M57 to M62) were drawn by the script from the lines that the PUPPI lane changed, four of them in control logic, and all six are killed. M56 was written by hand for `puppi_four_bands` | `make mutants` |
+| Sorter order and conservation, one frame per cadence | proved at 4 slots and 6 inputs, and for the framer, each at a stated depth | full proofs (sorter depth 12, framer depth 16 and unbounded PDR, at the main and at the PUPPI tags) | `make formal` |
+| Track claim, register commit, link receiver | proved at small sizes | full proofs (track claim at 4 objects and 8 tracks with k-induction depth 17, commit token over both settings ports at depth 3, receiver at every link size at depth 4), with reachability covers | `make formal` |
+| Proved properties as concurrent assertions | every property also written as concurrent SVA and run in Verilator | every property, three of them in checkers bound into their units (`ShadowAtCommit`, `EventConfigAtStart`, `HeaderView`, `ObjectData`), each shown to fire on a deliberate fault in a copy (`test_assertion_faults`). The commit outputs of the register proof are checked where they change but not where the rules require a change | `make formal`, `make test` |
+| Lint of the simulation and synthesis builds | Verilator `-Wall` and slang clean on each shipped build, every waiver with a reason, RTL formatted with Verible | clean on both builds, two waivers with reasons, and every file of `rtl/` and every SystemVerilog file of `dv/` as Verible formats it | `make lint` |
+| Elaboration | no latch, combinational loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
+| Line and branch coverage | 90% of lines and branches, every exclusion with a reason (we hold 90% for each RTL file and 95% for the instance) | 100% line in every RTL file, 100% branch except `gpf_puppi_cone.sv` at 97.2% (one arm shown unreachable), instance 100% line and 99.8% branch, 198 points excluded by the written rule (checker code and functions evaluated at elaboration) | `make coverage` |
+| Functional cover points | every point of the test plan reached | 87 of 87, among them each lane's drop, dropped flag and truncation and the two selections disagreeing both ways | `make coverage` |
+| CI run time | about 30 minutes, about 10 for lint, test and elaboration | 30 min 0 s with `JOBS=2` on a clean clone with an empty HOME, held to two cores by `taskset` (`make coverage` 16 min 28 s of pytest for 289 tests), all five targets passed | `.ci/run` (`make lint coverage elab mutants formal`) |
+| Synthesized instance, ideal clock and no wire load | the full-size design synthesized and timed | setup +1,077.7 ps (WC), hold +1.3 ps (BC), 339,706 cells, revision c6d0c99 | `make synth` |
+| Gate-level netlist | one top-level test passes on the synthesized netlist, and every control output is known after reset from X in Icarus | both pass on the synthesized netlist of the instance (revision c6d0c99): every control output known in the 16 cycles after reset from X, and 8 frames on each lane in 970 cycles, bit-exact with the model, CRC-checked and with a latency of 256 on both lanes | `make gls` |
+| Layout, unit by unit | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC at 320 MHz, separate minimum and maximum delays on all ports (we also hold recovery and removal of `rst_ni`, slew and capacitance) | every unit below, each with its revision | `make pnr BLOCK=<unit>` |
+
+### Layout of each unit
+
+Each unit is placed and routed on its own with the stock OpenROAD flow, from
+`syn/config.mk` (keyed by the unit's name) and `syn/constraints.sdc`, to
+detailed route with extracted parasitics, and timed at both corners. No unit
+passes 40,000 cells, so each is laid out whole. The layout notes
+([syn/README.rst](syn/README.rst)) give every figure of every unit. A unit
+keeps its figures while its synthesized RTL, the SDC and its configuration are
+unchanged since the revision named. Cells leave out fill and tap cells.
+
+| Unit | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Cells | Area (um2) | DRC | Revision |
+|---|---|---|---|---|---|---|
+| `gpf_puppi_cone` (one layout for the four slices) | +400.2 | +24.1 | 34,428 | 4,503 | 0 | d087316 |
+| `gpf_pf_arbiter` | +295.1 | +19.2 | 32,808 | 4,979 | 0 | 1df12f9 |
+| `gpf_em_linker` | +398.7 | +21.8 | 27,869 | 3,519 | 0 | 1df12f9 |
+| `gpf_regionizer` | +276.0 | +21.2 | 25,346 | 4,511 | 0 | 1df12f9 |
+| `gpf_had_linker` | +422.8 | +19.2 | 24,767 | 3,160 | 0 | d087316 |
+| `gpf_regs` | +243.2 | +38.8 | 20,966 | 2,657 | 0 | bd3b167 |
+| `gpf_sorter` (both lanes) | +400.1 | +32.1 | 19,852 | 2,859 | 0 | d087316 |
+| `gpf_puppi_weight` | +359.4 | +2.7 | 14,398 | 2,608 | 0 | cae2dce |
+| `gpf_mu_linker` | +437.4 | +10.4 | 5,465 | 683 | 0 | cae2dce |
+| `gpf_packer` | +369.9 | +13.7 | 5,141 | 707 | 0 | bd3b167 |
+| `gpf_framer` (both lanes) | +382.6 | +14.3 | 4,019 | 934 | 0 | 4d43169 |
+| `gpf_puppi_vertex` | +438.1 | +3.5 | 1,906 | 246 | 0 | 382a6cf |
+| `gpf_cand_store` (both lanes) | +436.9 | +11.7 | 991 | 665 | 0 | 8b2f901 |
+| `gpf_cadence` | +194.2 | +15.7 | 818 | 96 | 0 | 950b213 |
+| `gpf_link_rx` (muon link) | +422.0 | +3.2 | 789 | 141 | 0 | 8b2f901 |
+| `gpf_link_rx` (track link) | +424.2 | +0.7 | 750 | 135 | 0 | cae2dce |
+
+Every unit has TNS 0 at both corners, recovery and removal slack above 0 at
+both corners, and no slew, capacitance or antenna violation, unconstrained
+endpoint or wire without parasitics. Each row comes from `make pnr
+BLOCK=<unit>`, and the muon link's receiver from the same target with
+`VERILOG_TOP_PARAMS="Capacity 4 HasVertex 1"`. The
+four cone slices differ only in a port, and the second sorter, word store and
+framer of the PUPPI lane are the same modules (the framer with other tag
+constants), so they share these layouts.
+
+### Synthesis
+
+`make synth` at revision c6d0c99 gave 339,706 cells for the instance,
+with +1,077.7 ps of setup slack at WC and +1.3 ps of hold slack at BC on an
+ideal clock with no wire load, so these slacks show the logic depth only. The
+SDC gives every port other than the clock a minimum and a maximum delay, and
+it has no timing exception.
+
+| Unit | Instances | Cells per instance, submodules included |
+|---|---|---|
+| `gpf_puppi_cone` | 4 | 34,683 to 35,556 |
+| `gpf_had_linker` (24 PEs) | 1 | 29,315 |
+| `gpf_pf_arbiter` (sums, neutral pass) | 1 | 26,594 |
+| `gpf_em_linker` (claim network) | 1 | 25,559 |
+| `gpf_regionizer` (4 locate units) | 1 | 23,068 |
+| `gpf_sorter` | 2 (both lanes) | 20,949 and 20,950 |
+| `gpf_regs` (51 counters) | 1 | 20,567 |
+| `gpf_puppi_weight` | 1 | 12,040 |
+| `gpf_mu_linker` (claim network) | 1 | 4,898 |
+| `gpf_packer` | 1 | 3,613 |
+| `gpf_framer` | 2 (both lanes) | 3,602 and 3,569 |
+| `gpf_puppi_vertex` | 1 | 1,272 |
+| `gpf_cadence` | 1 | 604 |
+| `gpf_link_rx` | 4 | 498 to 550 |
+| `gpf_cand_store` | 2 (both lanes) | 451 each |
+
+The units add up to 339,688 cells, so 18 cells of the instance lie outside
+them. The register-file macros count as cells.
+
+
 ## Running
 
 The test command, as CI runs it:
@@ -78,10 +200,10 @@ make lint coverage elab mutants formal
 | `make coverage` | The same tests once on coverage models, then line, branch and cover-point coverage per unit, failing under target |
 | `make elab` | Yosys reads the whole design and fails on any latch, loop, undriven or multiply driven net |
 | `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs its test, or proves it equivalent with eqy |
-| `make formal` | SymbiYosys proofs of the sorter, the framer, the track claim, the register commit and the link receiver |
+| `make formal` | SymbiYosys proofs of the sorter, the framer at both tag pairs, the track claim, the register commit and the link receiver |
 | `make synth` | OpenROAD flow synthesis on ASAP7 at 320 MHz, cells per unit and slack at both corners (outside CI) |
-| `make pnr BLOCK=<name>` | Places and routes one block and keeps it in `syn/blocks`, or lays out the assembly `gpf_top` from the kept abstracts, and reads its routed figures at both corners (outside CI) |
-| `make gls` | Stream test and reset check on the kept routed netlists of the assembly and its blocks in Icarus (outside CI) |
+| `make pnr BLOCK=<unit>` | Places and routes one unit in `build/` to detailed route, times it with extracted parasitics at both corners and prints its figures, failing on any violation (outside CI) |
+| `make gls` | Stream test on both lanes and reset check on the synthesized netlist of `make synth` in Icarus (outside CI) |
 
 CI runs the suite once, on the coverage models, so `make coverage` stands in
 for `make test` there and fails on any failed test. `.ci/run` installs make
@@ -103,6 +225,6 @@ named.
 | `dv/models/` | Simulation models of the ASAP7 register-file macros |
 | `dv/mutants/` | The table of deliberate one-line test bugs |
 | `doc/` | Specification and engineering notes |
-| `syn/` | Flow configuration, SDC and the kept block layouts (`syn/blocks`, generated by `make pnr`) |
+| `syn/` | Flow configuration, SDC and the layout notes. Nothing that the flow writes is kept |
 | `sw/` | C register header |
 | `scripts/` | Short scripts behind the make targets |
