@@ -5,7 +5,8 @@ One instance of the correlator takes one detector region every 48 cycles of a
 320 MHz clock on four 64-bit AXI4-Stream links, builds particle-flow candidates
 from it and emits one 48-word frame per region on a 64-bit AXI4-Stream lane.
 A second lane of the same kind carries a frame of the region's PUPPI
-candidates for a jet finder.
+candidates for a jet finder. Instances on neighbouring phi regions of the same
+crossing can exchange the objects of their phi halo.
 This document states what is seen at the ports and registers. It is the
 reference for the transaction model and the tests. Where the RTL and this
 document disagree, this document decides which one is fixed.
@@ -29,7 +30,8 @@ synchronously to ``clk_i``. While it is low:
 The link ``tready`` outputs and ``pready_o`` go high at the first rising edge of
 ``clk_i`` after ``rst_ni`` is deasserted. The first cycle after reset can
 carry an APB access or a link beat. There is one clock domain, so there is no
-partial reset.
+partial reset. The output group of the halo exchange is reset synchronously,
+as Halo exchange states.
 
 Cycles in this document are counted in rising edges of ``clk_i``. A transfer
 happens in a cycle when ``tvalid`` and ``tready`` are both high at its rising
@@ -90,6 +92,10 @@ Ports
      - out, in, out
      - 1 each
      - PUPPI lane handshake, ``tlast`` on the trailer word
+   * - ``halo_*_o``, ``halo_minus_*_i``, ``halo_plus_*_i``
+     - out, in, in
+     - 273 each
+     - Halo exchange groups, see Halo exchange
    * - ``paddr_i``
      - in
      - 12
@@ -143,7 +149,7 @@ them.
      - Input held until
      - Output valid by
      - Output held until
-   * - Links, both output lanes, ``pready_o``, ``rst_ni``
+   * - Links, both output lanes, exchange groups, ``pready_o``, ``rst_ni``
      - 625
      - 62
      - 1,250
@@ -404,10 +410,227 @@ the core when ``-core_eta_half <= local eta < core_eta_half`` and
 neighbouring regions partition the detector exactly. Objects outside the region
 are discarded and counted in ``OUTSIDE``. The others are counted in
 ``ACCEPTED`` and stored in arrival order. The n-th stored track of an event is
-track slot n. The same holds for cluster and muon slots.
+track slot n. The same holds for cluster and muon slots. With the halo exchange
+enabled, objects of the exchange fill the stores from the top slot down, and
+link objects in the phi halo of an enabled side are discarded (see Halo
+exchange).
 
 Candidates are built only from core objects. Halo objects take part in linking
 and in the PUPPI sums.
+
+Halo exchange
+-------------
+
+Instances that process neighbouring phi regions of the same crossing can pass
+each other the objects that lie near their shared edges. The upstream then
+sends every object on the links of one instance only, the one whose core holds
+it, and each instance takes its phi halo from its two neighbours. In the
+six-way arrangement, where every instance sees the same region at another
+crossing, the exchange stays off and the halo keeps coming on the links. With
+every exchange enable at its reset value of 0 the instance behaves exactly as
+without the exchange.
+
+Ports
+~~~~~
+
+An instance has one output group and two input groups of the same shape, minus
+(from the neighbour at lower phi) and plus (from the neighbour at higher phi).
+There is no ready. A receiver takes every beat, and stores it or discards it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 8 50
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``halo_active_o``
+     - out
+     - 1
+     - The sender's event is being sent
+   * - ``halo_bx_o``
+     - out
+     - 12
+     - Expected crossing number of that event while ``halo_active_o`` is high, else 0
+   * - ``halo_trk_valid_o``, ``halo_trk_data_o``
+     - out
+     - 1, 64
+     - Track lane: a track word in link format, ``halo_trk_data_o`` is 0 while
+       ``halo_trk_valid_o`` is low
+   * - ``halo_had_*``, ``halo_em_*``, ``halo_mu_*``
+     - out
+     - as the track lane
+     - Hadronic, electromagnetic and muon lanes
+   * - ``halo_minus_active_i``, ``halo_minus_bx_i``
+     - in
+     - 1, 12
+     - Minus group, wired to the output group of the neighbour at lower phi
+   * - ``halo_minus_trk_valid_i``, ``halo_minus_trk_data_i``, and the same for
+       ``had``, ``em`` and ``mu``
+     - in
+     - 1, 64 each
+     - Minus group lanes
+   * - ``halo_plus_*``
+     - in
+     - as ``halo_minus_*``
+     - Plus group, wired to the output group of the neighbour at higher phi
+
+Every lane carries the object word exactly as the sender took it on its link,
+with global coordinates, so the receiver applies its own geometry. The vertex
+word is never sent.
+
+Integration
+~~~~~~~~~~~
+
+The exchange joins instances that run on one ``clk_i`` and process the same
+crossing in every event, with their phase 0 within 4 cycles of each other. The
+integrator wires the output group of every instance to the minus group of the
+neighbour at higher phi and to the plus group of the neighbour at lower phi,
+across phi = pi as well. The regions of a ring partition phi, so the core of
+each region ends where the core of its neighbour begins.
+
+To turn the exchange on without a flagged event, software commits
+``send_enable`` on both neighbours first, then the receive enables, and then
+the upstream stops sending the halo on the links. To turn it off, the upstream
+sends the halo on the links again first, then software clears the receive
+enables, and then ``send_enable``.
+
+Sending
+~~~~~~~
+
+Let ``P`` be the phase-0 cycle of event *k* of the sender. When
+``send_enable`` is 1 in the configuration of event *k*, ``halo_active_o`` is
+high in cycles ``P + 4`` to ``P + 43``, exactly 40 cycles, with ``halo_bx_o``
+holding the event's expected crossing number. Otherwise it stays low for the
+event and nothing is sent.
+
+An object beat of link *n* taken in cycle ``P + d`` is sent on the lane of its
+class in cycle ``P + d + 4`` when all of these hold:
+
+- the receiver kept it as an object of event *k* (the vertex word is not an
+  object),
+- ``d <= 39``,
+- ``send_enable`` is 1 in the configuration of event *k*,
+- it is inside the region, by the geometry of event *k*,
+- its local phi lies in the phi core, ``-core_phi_half <= local phi <
+  core_phi_half``, and within ``halo_phi`` of a core edge, ``local phi <
+  halo_phi - core_phi_half`` or ``local phi >= core_phi_half - halo_phi``.
+
+Objects in the eta halo are sent too when their phi meets the rule, so the
+corner halo reaches the neighbours. Objects taken from the exchange are never
+sent again. The sender's own store capacity has no effect on what it sends, and
+neither do its receive enables. The lanes carry the objects in arrival order,
+one per class and cycle, and a lane is valid only while ``halo_active_o`` is
+high. An object beat that meets every rule but ``d <= 39`` is not sent and
+counts in ``HALO_LATE``. A link that keeps the input contract takes its last
+object at phase 39 at the latest (a header at phase 7, then 32 objects), so
+nothing of such an event is late.
+
+The output group comes from flops that are reset synchronously to ``clk_i``,
+because they feed another instance, whose clock edges an asynchronous change
+could fall between. The group is low from the first rising edge of ``clk_i``
+after ``rst_ni`` falls.
+
+Receiving
+~~~~~~~~~
+
+Each input group is handled on its own, the minus side with
+``rx_minus_enable`` and the plus side with ``rx_plus_enable``. A side is
+enabled for event *k* when its enable is 1 in the configuration of event *k*.
+A side that is not enabled ignores its inputs: it stores, flags and counts
+nothing. In the cycles below, ``P`` is the receiver's phase 0 of event *k*. A
+rise of the active bit is a cycle in which it is high after a cycle in which it
+was low.
+
+- Open: the first rise in cycles ``P`` to ``P + 8`` opens the side's event *k*
+  when the crossing number in that cycle equals the expected crossing number
+  of event *k*. When it differs, the side is flagged and stays closed for
+  event *k*. A later rise in the same event does not open the side.
+- Close: the side's event closes in the first cycle after its rise in which
+  the active bit is low, or in cycle ``P + 48``, whichever comes first. Its
+  open cycles run from the rise up to the cycle before that.
+- Objects: a lane beat in an open cycle is an object of event *k*. It is
+  stored when it is inside the region and outside the core, by the receiver's
+  geometry of event *k*. An object in the core breaks the partition and is
+  discarded, like one outside the region. A lane beat of an enabled side in a
+  cycle that is not open is discarded.
+- Flag: an enabled side is flagged for event *k* when it has no rise in cycles
+  ``P`` to ``P + 8``, when the crossing number of that rise differs, or when
+  its event closes by a low active bit fewer than 40 cycles after the rise (a
+  sender reset in mid-event). A flagged side keeps what it stored.
+
+The flags of event *k* are bit 54 (minus) and bit 55 (plus) of the header of
+both of its frames, and every flagged event counts once in the side's
+``HALO_FLAGGED`` counter.
+
+Note that with the neighbours' phase 0 within 4 cycles, the sender's active bit
+rises in the receiver's cycles ``P`` to ``P + 8`` and falls by ``P + 48``, so
+the last object of event *k* arrives by cycle ``P + 47``, before the
+neighbour's event *k + 1* can start sending.
+
+Link objects in an enabled side's halo
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While a side is enabled, the links no longer bring its halo. A link object of
+event *k* inside the region is discarded and counted in ``OUTSIDE`` when
+``rx_minus_enable`` of event *k* is 1 and ``local phi < -core_phi_half``, or
+when ``rx_plus_enable`` of event *k* is 1 and ``local phi >= core_phi_half``.
+So no object is stored twice. Objects in the eta halo within the phi core are
+still taken from the links.
+
+Stores
+~~~~~~
+
+A link object and an exchange object of the same port cycle reach the store in
+the same cycle. Link objects fill each class store from slot 0 upward in
+arrival order, as without the exchange. Exchange objects fill the same store
+from its top slot downward, in the order of their port cycle, minus before plus
+within one cycle. The capacities stay at 32 tracks, 24 hadronic clusters, 16
+EM clusters and 4 muons for all objects together.
+
+With ``C`` the capacity, ``L`` the link objects and ``X`` the exchange objects
+stored so far in event *k*, link objects sit in slots 0 to ``L - 1`` and
+exchange objects in slots ``C - X`` to ``C - 1``. For every port cycle, in this
+order:
+
+1. A stored link object takes slot ``L``. When ``L + X = C``, the exchange
+   object in that slot is lost and counts as discarded for its side, and ``X``
+   drops by one. The receiver never keeps more than ``C`` link objects, so a
+   link object always finds a slot.
+2. A stored minus object takes slot ``C - 1 - X`` when ``L + X < C``, and is
+   discarded otherwise.
+3. A stored plus object does the same with the updated ``X``.
+
+So an event's own objects are never pushed out by its neighbours'. The slots
+between the two ends read as empty, and empty slots take no part in linking or
+PUPPI. Candidate input indexes are unchanged, because candidates come only from
+core objects and core objects come only on the links. Linking breaks ties by
+slot, so a tie between a link object and an exchange object goes to the link
+object.
+
+Counters
+~~~~~~~~
+
+Per side, ``HALO_STORED`` counts the side's objects that are in a store when
+the event's bank is read, in cycle ``P + 66``, and ``HALO_DISCARDED`` counts
+every other lane beat that the enabled side received, as it is discarded:
+outside an open cycle, outside the region, in the core, with no free slot, or
+lost to a link object. So for every enabled side, once an event's bank is read,
+stored plus discarded equals received. ``HALO_SENT`` counts sent objects and
+``HALO_LATE`` the late beats above. All of them follow the rules of the other
+counters.
+
+Reset
+~~~~~
+
+A reset of one instance alone reaches its neighbours only through its output
+group. While it is in reset and until it sends again, its output group is low,
+so an enabled neighbour flags every event it should have sent, and an event cut
+short by the reset is flagged as ending fewer than 40 cycles after its rise.
+The objects of that event that arrived before the reset stay stored. An
+instance in reset ignores its input groups, and after reset it stores nothing
+from the exchange until an event is started and its enables are set again.
 
 Vertex association
 ------------------
@@ -668,8 +891,10 @@ Header word:
      - Vertex missing
    * - 53
      - Dropped: one or more frames were dropped since the previous frame
-   * - 55:54
-     - zero
+   * - 54
+     - Minus side of the halo exchange flagged for the event
+   * - 55
+     - Plus side of the halo exchange flagged for the event
    * - 63:56
      - Tag 0xA5
 
@@ -760,8 +985,8 @@ event:
      - 31:24
      - Tag 0x3C
 
-The crossing number, built count, link flags and vertex-missing flag are those
-of the main frame of the event.
+The crossing number, built count, link flags, vertex-missing flag and halo
+exchange flags are those of the main frame of the event.
 
 Lane. ``pup_tdata_o``, ``pup_tvalid_o``, ``pup_tready_i`` and ``pup_tlast_o``
 follow the rules of the main lane. With both lanes ready, both headers of the
@@ -880,7 +1105,7 @@ Configuration registers are marked S (shadow).
    * - 0x004
      - ``VERSION``
      - RO
-     - 31:0 0x00010100
+     - 31:0 0x00010200
    * - 0x008
      - ``CTRL``
      - RW
@@ -973,6 +1198,10 @@ Configuration registers are marked S (shadow).
      - ``PUPPI_R2``
      - S
      - 15:0 ``rmin_sq``, 5; 31:16 ``r0_sq``, 4727
+   * - 0x08C
+     - ``HALO_CTRL``
+     - S
+     - 0: ``send_enable``, 0; 1: ``rx_minus_enable``, 0; 2: ``rx_plus_enable``, 0
    * - 0x090 + 4b
      - ``PUPPI_MEDIAN[b]``
      - S
@@ -1111,6 +1340,30 @@ Event counters, at ``0x300`` plus:
    * - 0x38
      - ``PUP_CAND_SUPPRESSED``
      - sum of the PUPPI stream's suppressed counts
+   * - 0x40
+     - ``HALO_MINUS_FLAGGED``
+     - events with the minus side flagged
+   * - 0x44
+     - ``HALO_MINUS_STORED``
+     - objects of the minus side in a store when their bank is read
+   * - 0x48
+     - ``HALO_MINUS_DISCARDED``
+     - objects of the minus side discarded
+   * - 0x4C
+     - ``HALO_PLUS_FLAGGED``
+     - events with the plus side flagged
+   * - 0x50
+     - ``HALO_PLUS_STORED``
+     - objects of the plus side in a store when their bank is read
+   * - 0x54
+     - ``HALO_PLUS_DISCARDED``
+     - objects of the plus side discarded
+   * - 0x58
+     - ``HALO_SENT``
+     - objects sent on the output group
+   * - 0x5C
+     - ``HALO_LATE``
+     - object beats not sent because they were taken after phase 39
 
 Where requests meet
 -------------------
@@ -1152,3 +1405,15 @@ Where requests meet
      - ``COMMIT_BUSY`` clears as for a written frame
    * - Backpressure on one lane
      - The other lane's frames, latency and drops are unchanged
+   * - A link object and one or two exchange objects for one store in one port
+       cycle
+     - The link object first, then minus, then plus, by the slot rule of
+       Halo exchange, Stores
+   * - A link object for a slot that holds an exchange object
+     - The link object takes the slot, the exchange object counts as discarded
+   * - Exchange objects on both sides in one cycle with one free slot
+     - The minus object takes it, the plus object is discarded
+   * - Two rises of one side's active bit in cycles ``P`` to ``P + 8``
+     - The first decides. The second opens nothing
+   * - Active bit of a side rising in cycle ``P + 8`` and falling in ``P + 48``
+     - Not flagged. The side closes in ``P + 48``

@@ -676,6 +676,178 @@ The lane ports ``pup_tdata_o``, ``pup_tvalid_o``, ``pup_tready_i`` and
 ``pup_tlast_o`` carry the same checks as the main lane
 (``PupOutputHeldUnderBackpressure``, ``PupOutputValidKnown``).
 
+Halo exchange
+~~~~~~~~~~~~~
+
+The exchange adds one ``gpf_halo_rx`` per side (``u_halo_rx_minus`` and
+``u_halo_rx_plus``), a send tap and two-ended stores in the regionizer, a
+flag queue in both framers and the ``HALO_`` registers. Every path from a port
+to a store has the same latency. A link beat taken in port cycle ``t`` is
+written to its store in cycle ``t + 5`` (stage A, stage B, the receiver's
+object register, the two locate stages), and an exchange beat taken in port
+cycle ``t`` is written in cycle ``t + 5`` as well (input register, window
+stage, object register, the two locate stages). At the window stage and at the
+regionizer's locate input, the event cycle of a beat equals its phase.
+
+.. code-block:: text
+
+    links ----> link_rx x4 -> regionizer locate x4 --+--> two-ended stores
+                                      |               |        ^
+                                      +-> send tap ---|--> halo_o (sync reset)
+    halo_minus_i -> halo_rx (window, locate x4) ------+--------+
+    halo_plus_i --> halo_rx (window, locate x4) ---------------+
+                          flags (event cycle 50) --> both framers (4-entry queue)
+
+gpf_halo_rx
+^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``halo_i``
+     - ``halo_group_t``
+     - The side's input group, straight from the ports
+   * - ``evt_start_i``, ``evt_ctx_i``
+     -
+     - Cadence strobe and context (expected crossing number, parity, token)
+   * - ``cfg_i``, ``rx_enable_i``, ``commit_now_i``
+     - ``cfg_t``, 1, 1
+     - Shadow geometry, the shadow enable of this side, immediate commit
+   * - ``obj_o``
+     - ``halo_obj_t [NumLinks-1:0]``
+     - Objects to store, one per class, in cycle ``t + 5`` for a beat of port
+       cycle ``t``. Only objects of an open event, inside the region and
+       outside the core are valid
+   * - ``flag_valid_o``, ``flag_o``
+     - 1, 1
+     - In event cycle 50 of every started event, the side's flag of that event
+   * - ``cnt_o``
+     - ``halo_rx_cnt_t``
+     - ``flagged`` once per flagged event, ``discarded`` for beats outside an
+       open cycle, outside the region or in the core
+
+The input register takes the group every cycle. In the next cycle the beat is
+at the window stage, where the event cycle equals its phase: the event opens on
+a rise in event cycles 0 to 8 with ``evt_ctx.bx``, closes on a fall or at
+event cycle 48, and only beats of open cycles go on. The enable and the
+expected crossing number of the event are taken in event cycle 0 (with a
+bypass, because the window stage already holds the beat of phase 0). The
+object register feeds four ``gpf_regionizer_locate`` units, whose geometry
+loads in event cycle 0 of the token's event, or on ``commit_now_i``, so a beat
+of phase 0 is the first located with it.
+
+gpf_regionizer_locate
+^^^^^^^^^^^^^^^^^^^^^
+
+The locate unit takes the geometry with ``load_i`` into the registers of its
+first stage and copies the values of its second stage one cycle later, so an
+object at the input in the cycle after ``load_i`` is the first one located
+wholly with the new geometry, and the one before it wholly with the old. It
+also takes ``halo_cfg_t`` with the geometry. Its second stage clears
+``inside_o`` of an object in the phi halo of an enabled side (the link rule),
+and its first stage drives ``send_o`` without a register: the object is
+inside the region and in the send band of the phi core, and the link's
+``send`` enable is set. The receive units tie the enables to 0.
+
+gpf_store_slots
+^^^^^^^^^^^^^^^
+
+One slot allocator per class store, parameter ``Capacity``, both banks. It
+applies the slot rule of the interface specification to one link write and
+two exchange writes a cycle, each with its own parity, and clears a bank on
+``evt_start`` of its parity.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``clear_i``
+     - ``[1:0]``
+     - Clear the bank
+   * - ``link_write_i``, ``link_parity_i``
+     - 1, 1
+     - A link object to store
+   * - ``side_write_i``, ``side_parity_i``
+     - ``[NumSides-1:0]`` each
+     - Exchange objects to store, minus then plus
+   * - ``link_slot_o``, ``side_slot_o``
+     - slot, ``[NumSides-1:0]`` slots
+     - The slot of each write, valid with its write
+   * - ``side_store_o``, ``side_full_o``
+     - ``[NumSides-1:0]`` each
+     - The exchange object is stored, or discarded for lack of a slot
+   * - ``lost_o``
+     - ``[NumSides-1:0]``
+     - An exchange object of that side lost its slot to the link write
+   * - ``source_o``
+     - ``[1:0][Capacity-1:0][1:0]``
+     - Per bank and slot: empty, link, minus or plus
+   * - ``side_count_o``
+     - ``[1:0][NumSides-1:0]`` counts
+     - Exchange objects of each side held in each bank
+
+The outputs of the cycle are combinational, because the data arrays write in
+the same cycle. ``source_o`` and ``side_count_o`` come from flops.
+
+gpf_regionizer
+^^^^^^^^^^^^^^
+
+New ports: ``halo_cfg_i`` (``halo_cfg_t``), ``xobj_i``
+(``halo_obj_t [NumSides-1:0][NumLinks-1:0]``, the receive units' objects),
+``halo_o`` (``halo_group_t``, the output group) and ``halo_cnt_o``
+(``halo_cnt_t``).
+
+The stores take their slots from four ``gpf_store_slots``. The cluster and
+muon arrays take three writes a cycle. The link tracks stay in their
+``gpf_ram_1r1w`` of 64 words, and the exchange tracks of each side have one of
+their own, addressed like it, because a register-file macro takes one write a
+cycle. The stream reads all three at the slot's address and picks the word by
+the slot's source, registered at the swap with the occupancy of the bank. The
+read side of the clusters and muons takes its select bits from the sources.
+
+The send tap works on the locate inputs. An event cycle counter starts with
+``evt_start``, and the event's ``send`` enable is taken with the token at
+``evt_start`` (or by ``commit_now_i``). In event cycles 1 to 40 the active bit
+is set, and an object of the latest event's parity with ``send_o`` is sent,
+so the output register shows it four cycles after its port beat. The same
+object outside those cycles, or of an older event, counts as late. The output
+register is reset synchronously by ``gpf_reset_sync``. ``halo_cnt_o`` gives
+the sent and late counts of every cycle, the lost count of every cycle
+(``side_full_o`` and ``lost_o`` of all four stores), and the stored count of
+each side over the four stores of the bank selected in event cycle 63, in
+event cycle 64.
+
+gpf_framer
+^^^^^^^^^^
+
+New ports ``halo_flags_i`` (``[NumSides-1:0]``) and ``halo_flags_valid_i``.
+Every started event reports its flags in event cycle 50, in event order, long
+before its frame is formed in event cycle 219. The framer keeps them in a
+queue of four entries and writes the oldest into bits 54 and 55 of the header
+of the next frame, written or dropped. Four entries cover the events from the
+report of event k to its frame (k to k + 3).
+
+gpf_regs
+^^^^^^^^
+
+New ports ``halo_cfg_o`` (``halo_cfg_t``, shadow of ``HALO_CTRL``),
+``halo_rx_cnt_i`` (``halo_rx_cnt_t [NumSides-1:0]``) and ``halo_cnt_i``
+(``halo_cnt_t``). ``HALO_*_DISCARDED`` adds the receive unit's ``discarded``
+and the regionizer's ``lost`` of its side.
+
+gpf_reset_sync
+^^^^^^^^^^^^^^
+
+A reset synchronizer wrapper with parameter ``Stages`` (2). ``rst_no`` follows
+``rst_ni`` through ``Stages`` flops clocked by ``clk_i``, so both its edges
+fall on clock edges. The flops have no reset of their own, because an
+asynchronous one would pass the assertion straight through.
+
 gpf_ram_1r1w
 ~~~~~~~~~~~~
 

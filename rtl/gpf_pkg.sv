@@ -30,6 +30,23 @@ package gpf_pkg;
   localparam int unsigned SorterDrainCycle = 222;
   localparam int unsigned FrameHeaderPortCycle = 256;  // port cycles after the phase-0 beat
 
+  // HALO EXCHANGE
+  // Phases are port cycles after phase 0. At the receive window stage and at
+  // the send decision the event cycle equals the phase of the port beat.
+  localparam int unsigned NumSides = 2;
+  localparam int unsigned SideMinus = 0;
+  localparam int unsigned SidePlus = 1;
+  localparam int unsigned HaloSendDelay = 4;  // link port to output group
+  localparam int unsigned HaloActiveFirst = 4;  // phases of the active bit
+  localparam int unsigned HaloActiveCycles = 40;
+  localparam int unsigned HaloLastSendPhase = 39;  // latest link beat that is sent
+  localparam int unsigned HaloWindowLast = 8;  // receive window, phases 0 to 8
+  localparam int unsigned HaloCloseCycle = 48;  // latest close of a side's event
+  localparam int unsigned HaloFlagCycle = 50;  // flags of an event reported
+  localparam int unsigned HaloSentW = 3;  // 0 to 4 objects a cycle
+  localparam int unsigned HaloStoredW = 7;  // 0 to 76 objects an event
+  localparam int unsigned HaloStoreLossW = 4;  // 0 to 8 objects a cycle
+
   // OBJECT COUNTS
   localparam int unsigned NumLinks = 4;
   localparam int unsigned LinkTrk = 0;
@@ -302,7 +319,8 @@ package gpf_pkg;
   // FRAME WORDS
   typedef struct packed {
     logic [7:0]                 tag;
-    logic [1:0]                 zero2;
+    logic                       halo_plus;    // plus side of the exchange flagged
+    logic                       halo_minus;   // minus side of the exchange flagged
     logic                       dropped;
     logic                       vtx_missing;
     link_flags_t [NumLinks-1:0] flags;
@@ -406,6 +424,38 @@ package gpf_pkg;
     return cfg;
   endfunction
 
+  // Halo exchange enables, switched with the commit token
+  typedef struct packed {
+    logic rx_plus;
+    logic rx_minus;
+    logic send;
+  } halo_cfg_t;
+
+  function automatic halo_cfg_t halo_cfg_default();
+    return '0;
+  endfunction
+
+  // EXCHANGE GROUPS
+  typedef struct packed {
+    logic             valid;
+    logic [WordW-1:0] data;   // link word, zero while not valid
+  } halo_lane_t;
+
+  typedef struct packed {
+    logic                      active;
+    logic [BxW-1:0]            bx;
+    halo_lane_t [NumLinks-1:0] lane;    // indexed by link number
+  } halo_group_t;
+
+  // Located exchange object, to be stored in the bank of its parity
+  typedef struct packed {
+    logic                     valid;
+    logic                     parity;
+    logic signed [LocalW-1:0] eta;
+    logic signed [LocalW-1:0] phi;
+    logic [WordW-1:0]         word;    // eta and phi fields read zero
+  } halo_obj_t;
+
   // COUNTER INCREMENTS
   typedef struct packed {
     logic bx_mismatch;
@@ -421,6 +471,18 @@ package gpf_pkg;
     logic accepted;
     logic outside;
   } region_cnt_t;
+
+  typedef struct packed {
+    logic                 flagged;
+    logic [HaloSentW-1:0] discarded;  // outside an open cycle, the region, or in the core
+  } halo_rx_cnt_t;
+
+  typedef struct packed {
+    logic [HaloSentW-1:0]                    sent;
+    logic [HaloSentW-1:0]                    late;
+    logic [NumSides-1:0][HaloStoredW-1:0]    stored;  // at the swap of the event
+    logic [NumSides-1:0][HaloStoreLossW-1:0] lost;    // no free slot, or taken by a link object
+  } halo_cnt_t;
 
   typedef struct packed {
     logic              events;
