@@ -31,8 +31,9 @@ package gpf_pkg;
   localparam int unsigned FrameHeaderPortCycle = 256;  // port cycles after the phase-0 beat
 
   // HALO EXCHANGE
-  // Phases are port cycles after phase 0. At the receive window stage and at
-  // the send decision the event cycle equals the phase of the port beat.
+  // Phases are port cycles after phase 0. At the receive window stage the
+  // event cycle equals the phase of the port beat, at the send decision it is
+  // the phase plus one.
   localparam int unsigned NumSides = 2;
   localparam int unsigned SideMinus = 0;
   localparam int unsigned SidePlus = 1;

@@ -20,9 +20,13 @@ module gpf_regionizer
     input logic        [NumLinks-1:0]            hdr_accept_i,
     input link_flags_t [NumLinks-1:0][      1:0] link_flags_i,
 
+    // EXCHANGE RECEIVERS
+    input halo_obj_t [NumSides-1:0][NumLinks-1:0] xobj_i,
+
     // CONFIGURATION
-    input cfg_t cfg_i,
-    input logic commit_now_i,
+    input cfg_t      cfg_i,
+    input halo_cfg_t halo_cfg_i,
+    input logic      commit_now_i,
 
     // TRACK STREAM
     output slot_t        trk_slot_o,
@@ -40,15 +44,20 @@ module gpf_regionizer
     output logic signed    [   Z0W-1:0] vtx_z0_o,
     output logic                        vtx_valid_o,
 
+    // EXCHANGE OUTPUT GROUP
+    output halo_group_t halo_o,
+
     // COUNTERS
     output region_cnt_t [NumLinks-1:0] cnt_o,
-    output logic                       vertex_missing_o
+    output logic                       vertex_missing_o,
+    output halo_cnt_t                  halo_cnt_o
 );
 
   `include "gpf_assert.svh"
 
   localparam int unsigned NumBanks = 2;
   localparam int unsigned StoreCountW = $clog2(NumTracks + 1);
+  localparam int unsigned StoreSlotW = $clog2(NumTracks);
   localparam int unsigned AgeW = $clog2(SwapCycle);
   localparam int unsigned SelectCycle = SwapCycle - 1;
   localparam int unsigned TrkDepth = NumBanks * NumTracks;
@@ -57,8 +66,12 @@ module gpf_regionizer
   localparam int unsigned ClusterW = $bits(local_cluster_t);
   localparam int unsigned MuonW = $bits(local_muon_t);
   localparam int unsigned Capacity[NumLinks] = '{NumTracks, NumHad, NumEm, NumMu};
+  localparam logic [1:0] SourceEmpty = 2'b00;
+  localparam logic [1:0] SourceMinus = 2'b10;
+  localparam logic [1:0] SourcePlus = 2'b11;
 
   typedef logic [StoreCountW-1:0] store_count_t;
+  typedef logic [StoreSlotW-1:0] store_slot_t;
 
   // EVENT CONTEXT
   evt_ctx_t [NumBanks-1:0] ctx_q;
@@ -109,6 +122,7 @@ module gpf_regionizer
   logic [NumLinks-1:0][LocalW-1:0] loc_phi;
   logic [NumLinks-1:0]             loc_inside;
   logic [NumLinks-1:0]             loc_core;
+  logic [NumLinks-1:0]             loc_send;
 
   for (genvar link = 0; link < NumLinks; link++) begin : gen_locate
     gpf_regionizer_locate u_locate (
@@ -121,10 +135,12 @@ module gpf_regionizer
         .core_phi_half_i(cfg_i.core_phi_half),
         .halo_eta_i     (cfg_i.halo_eta),
         .halo_phi_i     (cfg_i.halo_phi),
+        .halo_cfg_i     (halo_cfg_i),
         .valid_i        (obj_valid_i[link]),
         .vertex_i       (obj_vertex_i[link]),
         .parity_i       (obj_parity_i[link]),
         .word_i         (obj_data_i[link]),
+        .send_o         (loc_send[link]),
         .valid_o        (loc_valid[link]),
         .vertex_o       (loc_vertex[link]),
         .parity_o       (loc_parity[link]),
@@ -136,128 +152,225 @@ module gpf_regionizer
     );
   end
 
-  // LOCAL OBJECTS
-  track_word_t    trk_word;
-  cluster_word_t  had_word;
-  cluster_word_t  em_word;
-  muon_word_t     mu_word;
-  vertex_word_t   vtx_word;
-  local_track_t   trk_entry;
-  local_cluster_t had_entry;
-  local_cluster_t em_entry;
-  local_muon_t    mu_entry;
+  // STORE ENTRIES
+  // Writer 0 is the link, writers 1 and 2 are the minus and plus sides. An
+  // exchange object is never in the core.
+  localparam int unsigned NumWriters = 1 + NumSides;
 
-  assign trk_word = track_word_t'(loc_word[LinkTrk]);
-  assign had_word = cluster_word_t'(loc_word[LinkHad]);
-  assign em_word = cluster_word_t'(loc_word[LinkEm]);
-  assign mu_word = muon_word_t'(loc_word[LinkMu]);
+  logic           [NumWriters-1:0][NumLinks-1:0][ WordW-1:0] entry_word;
+  logic signed    [NumWriters-1:0][NumLinks-1:0][LocalW-1:0] entry_eta;
+  logic signed    [NumWriters-1:0][NumLinks-1:0][LocalW-1:0] entry_phi;
+  logic           [NumWriters-1:0][NumLinks-1:0]             entry_core;
+  local_track_t   [NumWriters-1:0]                           trk_entry;
+  local_cluster_t [NumWriters-1:0]                           had_entry;
+  local_cluster_t [NumWriters-1:0]                           em_entry;
+  local_muon_t    [NumWriters-1:0]                           mu_entry;
+  vertex_word_t                                              vtx_word;
+
   assign vtx_word = vertex_word_t'(loc_word[LinkMu]);
 
-  assign trk_entry = '{
-          charge: trk_word.charge,
-          quality: trk_word.quality,
-          d0: trk_word.d0,
-          z0: trk_word.z0,
-          core: loc_core[LinkTrk],
-          phi: loc_phi[LinkTrk],
-          eta: loc_eta[LinkTrk],
-          pt: trk_word.pt
-      };
-  assign had_entry = '{
-          quality: had_word.quality,
-          core: loc_core[LinkHad],
-          phi: loc_phi[LinkHad],
-          eta: loc_eta[LinkHad],
-          pt: had_word.pt
-      };
-  assign em_entry = '{
-          quality: em_word.quality,
-          core: loc_core[LinkEm],
-          phi: loc_phi[LinkEm],
-          eta: loc_eta[LinkEm],
-          pt: em_word.pt
-      };
-  assign mu_entry = '{
-          quality: mu_word.quality,
-          charge: mu_word.charge,
-          core: loc_core[LinkMu],
-          phi: loc_phi[LinkMu],
-          eta: loc_eta[LinkMu],
-          pt: mu_word.pt
-      };
+  for (genvar link = 0; link < NumLinks; link++) begin : gen_entry_link
+    assign entry_word[0][link] = loc_word[link];
+    assign entry_eta[0][link]  = loc_eta[link];
+    assign entry_phi[0][link]  = loc_phi[link];
+    assign entry_core[0][link] = loc_core[link];
+    for (genvar side = 0; side < NumSides; side++) begin : gen_side
+      assign entry_word[1+side][link] = xobj_i[side][link].word;
+      assign entry_eta[1+side][link]  = xobj_i[side][link].eta;
+      assign entry_phi[1+side][link]  = xobj_i[side][link].phi;
+      assign entry_core[1+side][link] = 1'b0;
+    end
+  end
 
-  // STORE WRITE ENABLES
-  store_count_t [NumBanks-1:0][NumLinks-1:0] count_q;
-  logic         [NumLinks-1:0]               object;
-  logic         [NumBanks-1:0][NumLinks-1:0] store;
-  logic         [NumBanks-1:0]               vtx_store;
-  logic         [NumBanks-1:0]               clear;
+  for (genvar writer = 0; writer < NumWriters; writer++) begin : gen_entry
+    track_word_t   trk_word;
+    cluster_word_t had_word;
+    cluster_word_t em_word;
+    muon_word_t    mu_word;
+
+    assign trk_word = track_word_t'(entry_word[writer][LinkTrk]);
+    assign had_word = cluster_word_t'(entry_word[writer][LinkHad]);
+    assign em_word = cluster_word_t'(entry_word[writer][LinkEm]);
+    assign mu_word = muon_word_t'(entry_word[writer][LinkMu]);
+
+    assign trk_entry[writer] = '{
+            charge: trk_word.charge,
+            quality: trk_word.quality,
+            d0: trk_word.d0,
+            z0: trk_word.z0,
+            core: entry_core[writer][LinkTrk],
+            phi: entry_phi[writer][LinkTrk],
+            eta: entry_eta[writer][LinkTrk],
+            pt: trk_word.pt
+        };
+    assign had_entry[writer] = '{
+            quality: had_word.quality,
+            core: entry_core[writer][LinkHad],
+            phi: entry_phi[writer][LinkHad],
+            eta: entry_eta[writer][LinkHad],
+            pt: had_word.pt
+        };
+    assign em_entry[writer] = '{
+            quality: em_word.quality,
+            core: entry_core[writer][LinkEm],
+            phi: entry_phi[writer][LinkEm],
+            eta: entry_eta[writer][LinkEm],
+            pt: em_word.pt
+        };
+    assign mu_entry[writer] = '{
+            quality: mu_word.quality,
+            charge: mu_word.charge,
+            core: entry_core[writer][LinkMu],
+            phi: entry_phi[writer][LinkMu],
+            eta: entry_eta[writer][LinkMu],
+            pt: mu_word.pt
+        };
+
+    logic unused_word;
+    assign unused_word = ^{trk_word, had_word, em_word, mu_word};
+  end
+
+  // SLOT ALLOCATION
+  // Slots, sources and counts of the smaller stores are widened to the track
+  // store, and the slots past a store's capacity read empty.
+  logic         [NumLinks-1:0]                                   object;
+  logic         [NumLinks-1:0]                                   link_write;
+  logic         [NumLinks-1:0]                                   link_parity;
+  store_slot_t  [NumLinks-1:0]                                   link_slot;
+  store_slot_t  [NumLinks-1:0][NumSides-1:0]                     side_slot;
+  logic         [NumLinks-1:0][NumSides-1:0]                     side_write;
+  logic         [NumLinks-1:0][NumSides-1:0]                     side_parity;
+  logic         [NumLinks-1:0][NumSides-1:0]                     side_store;
+  logic         [NumLinks-1:0][NumSides-1:0]                     side_full;
+  logic         [NumLinks-1:0][NumSides-1:0]                     side_lost;
+  logic         [NumLinks-1:0][NumBanks-1:0][NumTracks-1:0][1:0] source;
+  store_count_t [NumLinks-1:0][NumBanks-1:0][ NumSides-1:0]      side_count;
+  logic         [NumBanks-1:0]                                   clear;
 
   assign object = loc_valid & ~loc_vertex;
+  assign link_write = object & loc_inside;
+  assign link_parity = loc_parity;
 
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_enable
-    for (genvar link = 0; link < NumLinks; link++) begin : gen_link
-      assign store[bank][link] = object[link] && loc_inside[link] &&
-                                 (loc_parity[link] == 1'(bank)) &&
-                                 (count_q[bank][link] < StoreCountW'(Capacity[link]));
-    end
-    assign vtx_store[bank] = loc_valid[LinkMu] && loc_vertex[LinkMu] &&
-                             (loc_parity[LinkMu] == 1'(bank));
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_clear
     assign clear[bank] = evt_start_i && (evt_ctx_i.parity == 1'(bank));
   end
 
-  // STORE COUNTS
+  for (genvar link = 0; link < NumLinks; link++) begin : gen_slots
+    localparam int unsigned Slots = Capacity[link];
+    localparam int unsigned ClassSlotW = $clog2(Slots);
+    localparam int unsigned ClassCountW = $clog2(Slots + 1);
+
+    logic [ClassSlotW-1:0]                                  store_link_slot;
+    logic [  NumSides-1:0][ClassSlotW-1:0]                  store_side_slot;
+    logic [  NumBanks-1:0][     Slots-1:0][            1:0] store_source;
+    logic [  NumBanks-1:0][  NumSides-1:0][ClassCountW-1:0] store_side_count;
+
+    for (genvar side = 0; side < NumSides; side++) begin : gen_side
+      assign side_write[link][side]  = xobj_i[side][link].valid;
+      assign side_parity[link][side] = xobj_i[side][link].parity;
+    end
+
+    gpf_store_slots #(
+        .Capacity(Slots)
+    ) u_slots (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .clear_i      (clear),
+        .link_write_i (link_write[link]),
+        .link_parity_i(link_parity[link]),
+        .side_write_i (side_write[link]),
+        .side_parity_i(side_parity[link]),
+        .link_slot_o  (store_link_slot),
+        .side_slot_o  (store_side_slot),
+        .side_store_o (side_store[link]),
+        .side_full_o  (side_full[link]),
+        .lost_o       (side_lost[link]),
+        .source_o     (store_source),
+        .side_count_o (store_side_count)
+    );
+
+    assign link_slot[link] = StoreSlotW'(store_link_slot);
+    for (genvar side = 0; side < NumSides; side++) begin : gen_side_out
+      assign side_slot[link][side] = StoreSlotW'(store_side_slot[side]);
+    end
+    for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank_out
+      assign source[link][bank] = (NumTracks * 2)'(store_source[bank]);
+      for (genvar side = 0; side < NumSides; side++) begin : gen_count
+        assign side_count[link][bank][side] = StoreCountW'(store_side_count[bank][side]);
+      end
+    end
+  end
+
+  // BANK WRITE ENABLES
+  logic        [NumLinks-1:0][NumWriters-1:0]                 write_any;
+  logic        [NumLinks-1:0][NumWriters-1:0]                 write_parity;
+  store_slot_t [NumLinks-1:0][NumWriters-1:0]                 write_slot;
+  logic        [NumBanks-1:0][  NumLinks-1:0][NumWriters-1:0] write;
+  logic        [NumBanks-1:0]                                 vtx_store;
+
+  for (genvar link = 0; link < NumLinks; link++) begin : gen_writer
+    assign write_any[link]    = {side_store[link], link_write[link]};
+    assign write_parity[link] = {side_parity[link], link_parity[link]};
+    assign write_slot[link]   = {side_slot[link], link_slot[link]};
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_enable
+    assign write[bank] = write_any & ~(write_parity ^{(NumLinks * NumWriters) {1'(bank)}});
+    assign vtx_store[bank] = loc_valid[LinkMu] && loc_vertex[LinkMu] &&
+                             (loc_parity[LinkMu] == 1'(bank));
+  end
+
+  // VERTEX FLAGS
   logic [NumBanks-1:0] vtx_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q     <= '0;
       vtx_valid_q <= '0;
     end else begin
       for (int bank = 0; bank < NumBanks; bank++) begin
         if (clear[bank]) begin
-          count_q[bank]     <= '0;
           vtx_valid_q[bank] <= 1'b0;
-        end else begin
-          for (int link = 0; link < NumLinks; link++) begin
-            if (store[bank][link]) count_q[bank][link] <= count_q[bank][link] + 1'b1;
-          end
-          if (vtx_store[bank]) vtx_valid_q[bank] <= 1'b1;
+        end else if (vtx_store[bank]) begin
+          vtx_valid_q[bank] <= 1'b1;
         end
       end
     end
   end
 
-  // TRACK STORE
-  logic                trk_write;
-  logic [TrkAddrW-1:0] trk_waddr;
-  logic                trk_read;
-  logic [TrkAddrW-1:0] trk_raddr;
-  logic [   WordW-1:0] trk_wdata;
-  logic [   WordW-1:0] trk_rdata;
+  // TRACK STORES
+  // Link tracks and the tracks of each side sit in RAMs of their own, because
+  // a register-file macro takes one write a cycle.
+  logic                                trk_read;
+  logic [  TrkAddrW-1:0]               trk_raddr;
+  logic [NumWriters-1:0]               trk_write;
+  logic [NumWriters-1:0][TrkAddrW-1:0] trk_waddr;
+  logic [NumWriters-1:0][   WordW-1:0] trk_wdata;
+  logic [NumWriters-1:0][   WordW-1:0] trk_rdata;
 
-  assign trk_write = |{store[1][LinkTrk], store[0][LinkTrk]};
+  for (genvar writer = 0; writer < NumWriters; writer++) begin : gen_track_store
+    assign trk_write[writer] = write_any[LinkTrk][writer];
 
-  // Address and data are forced to zero between writes. Their source flops
-  // reach the macro pins faster than its 50 ps hold time before placement, and
-  // the gate gives the margin.
-  assign trk_waddr = {TrkAddrW{trk_write}} &
-                     {loc_parity[LinkTrk], count_q[loc_parity[LinkTrk]][LinkTrk][TrkSlotW-1:0]};
-  assign trk_wdata = {WordW{trk_write}} & WordW'(trk_entry);
+    // Address and data are forced to zero between writes. Their source flops
+    // reach the macro pins faster than its 50 ps hold time before placement,
+    // and the gate gives the margin.
+    assign trk_waddr[writer] = {TrkAddrW{trk_write[writer]}} &
+                               {write_parity[LinkTrk][writer], write_slot[LinkTrk][writer]};
+    assign trk_wdata[writer] = {WordW{trk_write[writer]}} & WordW'(trk_entry[writer]);
 
-  gpf_ram_1r1w #(
-      .Depth(TrkDepth),
-      .Width(WordW)
-  ) u_track_store (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (trk_write),
-      .waddr_i(trk_waddr),
-      .wdata_i(trk_wdata),
-      .re_i   (trk_read),
-      .raddr_i(trk_raddr),
-      .rdata_o(trk_rdata)
-  );
+    gpf_ram_1r1w #(
+        .Depth(TrkDepth),
+        .Width(WordW)
+    ) u_track_store (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (trk_write[writer]),
+        .waddr_i(trk_waddr[writer]),
+        .wdata_i(trk_wdata[writer]),
+        .re_i   (trk_read),
+        .raddr_i(trk_raddr),
+        .rdata_o(trk_rdata[writer])
+    );
+  end
 
   // CLUSTER AND MUON STORES
   local_cluster_t           had_bank_q[NumBanks] [NumHad];
@@ -265,21 +378,24 @@ module gpf_regionizer
   local_muon_t              mu_bank_q [NumBanks] [ NumMu];
   logic signed    [Z0W-1:0] vtx_z0_q  [NumBanks];
 
+  // Three writers a cycle, never to the same slot
   always_ff @(posedge clk_i) begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      for (int slot = 0; slot < NumHad; slot++) begin
-        if (store[bank][LinkHad] && count_q[bank][LinkHad] == StoreCountW'(slot)) begin
-          had_bank_q[bank][slot] <= had_entry;
+      for (int writer = 0; writer < NumWriters; writer++) begin
+        for (int slot = 0; slot < NumHad; slot++) begin
+          if (write[bank][LinkHad][writer] && write_slot[LinkHad][writer] == StoreSlotW'(slot)) begin
+            had_bank_q[bank][slot] <= had_entry[writer];
+          end
         end
-      end
-      for (int slot = 0; slot < NumEm; slot++) begin
-        if (store[bank][LinkEm] && count_q[bank][LinkEm] == StoreCountW'(slot)) begin
-          em_bank_q[bank][slot] <= em_entry;
+        for (int slot = 0; slot < NumEm; slot++) begin
+          if (write[bank][LinkEm][writer] && write_slot[LinkEm][writer] == StoreSlotW'(slot)) begin
+            em_bank_q[bank][slot] <= em_entry[writer];
+          end
         end
-      end
-      for (int slot = 0; slot < NumMu; slot++) begin
-        if (store[bank][LinkMu] && count_q[bank][LinkMu] == StoreCountW'(slot)) begin
-          mu_bank_q[bank][slot] <= mu_entry;
+        for (int slot = 0; slot < NumMu; slot++) begin
+          if (write[bank][LinkMu][writer] && write_slot[LinkMu][writer] == StoreSlotW'(slot)) begin
+            mu_bank_q[bank][slot] <= mu_entry[writer];
+          end
         end
       end
       if (vtx_store[bank]) vtx_z0_q[bank] <= vtx_word.z0;
@@ -335,22 +451,28 @@ module gpf_regionizer
   assign select_parity = select_bank[1];
 
   // READ BANK SELECT
-  // One select bit per bank and slot, set only for stored entries, so each
-  // output bit is an AND-OR of two bank flops. Entries past the count read
-  // zero. The selection is dropped when the next event of the same parity
-  // clears the bank, because its objects then start to overwrite it.
-  logic         [NumBanks-1:0][NumHad-1:0] had_pick_q;
-  logic         [NumBanks-1:0][ NumEm-1:0] em_pick_q;
-  logic         [NumBanks-1:0][ NumMu-1:0] mu_pick_q;
-  logic         [NumBanks-1:0]             vtx_pick_q;
-  logic         [  NumHad-1:0]             had_valid_q;
-  logic         [   NumEm-1:0]             em_valid_q;
-  logic         [   NumMu-1:0]             mu_valid_q;
-  logic                                    vtx_valid_read_q;
-  logic                                    read_bank_q;
-  store_count_t [NumLinks-1:0]             select_count;
+  // One select bit per bank and slot, set only for occupied slots, so each
+  // output bit is an AND-OR of two bank flops. Empty slots read zero. The
+  // selection is dropped when the next event of the same parity clears the
+  // bank, because its objects then start to overwrite it.
+  logic [NumBanks-1:0][  NumHad-1:0]                had_pick_q;
+  logic [NumBanks-1:0][   NumEm-1:0]                em_pick_q;
+  logic [NumBanks-1:0][   NumMu-1:0]                mu_pick_q;
+  logic [NumBanks-1:0]                              vtx_pick_q;
+  logic [  NumHad-1:0]                              had_valid_q;
+  logic [   NumEm-1:0]                              em_valid_q;
+  logic [   NumMu-1:0]                              mu_valid_q;
+  logic                                             vtx_valid_read_q;
+  logic                                             read_bank_q;
+  logic [NumBanks-1:0][NumLinks-1:0][NumTracks-1:0] occupied;
 
-  assign select_count = count_q[select_parity];
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_occupied
+    for (genvar link = 0; link < NumLinks; link++) begin : gen_link
+      for (genvar slot = 0; slot < NumTracks; slot++) begin : gen_slot
+        assign occupied[bank][link][slot] = source[link][bank][slot] != SourceEmpty;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -360,15 +482,9 @@ module gpf_regionizer
       vtx_valid_read_q <= 1'b0;
       read_bank_q      <= 1'b0;
     end else if (select) begin
-      for (int slot = 0; slot < NumHad; slot++) begin
-        had_valid_q[slot] <= StoreCountW'(slot) < select_count[LinkHad];
-      end
-      for (int slot = 0; slot < NumEm; slot++) begin
-        em_valid_q[slot] <= StoreCountW'(slot) < select_count[LinkEm];
-      end
-      for (int slot = 0; slot < NumMu; slot++) begin
-        mu_valid_q[slot] <= StoreCountW'(slot) < select_count[LinkMu];
-      end
+      had_valid_q      <= occupied[select_parity][LinkHad][NumHad-1:0];
+      em_valid_q       <= occupied[select_parity][LinkEm][NumEm-1:0];
+      mu_valid_q       <= occupied[select_parity][LinkMu][NumMu-1:0];
       vtx_valid_read_q <= vtx_valid_q[select_parity];
       read_bank_q      <= select_parity;
     end else if (clear[read_bank_q]) begin
@@ -388,15 +504,9 @@ module gpf_regionizer
     end else begin
       for (int bank = 0; bank < NumBanks; bank++) begin
         if (select_bank[bank]) begin
-          for (int slot = 0; slot < NumHad; slot++) begin
-            had_pick_q[bank][slot] <= StoreCountW'(slot) < select_count[LinkHad];
-          end
-          for (int slot = 0; slot < NumEm; slot++) begin
-            em_pick_q[bank][slot] <= StoreCountW'(slot) < select_count[LinkEm];
-          end
-          for (int slot = 0; slot < NumMu; slot++) begin
-            mu_pick_q[bank][slot] <= StoreCountW'(slot) < select_count[LinkMu];
-          end
+          had_pick_q[bank] <= occupied[bank][LinkHad][NumHad-1:0];
+          em_pick_q[bank]  <= occupied[bank][LinkEm][NumEm-1:0];
+          mu_pick_q[bank]  <= occupied[bank][LinkMu][NumMu-1:0];
           vtx_pick_q[bank] <= vtx_valid_q[bank];
         end else if (select || clear[bank]) begin
           had_pick_q[bank] <= '0;
@@ -431,24 +541,21 @@ module gpf_regionizer
   end
 
   // TRACK READ ADDRESS
-  logic                        read_busy_q;
-  logic                        read_parity_q;
-  logic         [TrkSlotW-1:0] read_slot_q;
-  store_count_t                trk_count_q;
-  logic                        read_parity;
-  logic         [TrkSlotW-1:0] read_slot;
+  logic                read_busy_q;
+  logic                read_parity_q;
+  logic [TrkSlotW-1:0] read_slot_q;
+  logic                read_parity;
+  logic [TrkSlotW-1:0] read_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_busy_q   <= 1'b0;
       read_parity_q <= 1'b0;
       read_slot_q   <= '0;
-      trk_count_q   <= '0;
     end else if (swap_i) begin
       read_busy_q   <= 1'b1;
       read_parity_q <= swap_parity_i;
       read_slot_q   <= TrkSlotW'(1);
-      trk_count_q   <= count_q[swap_parity_i][LinkTrk];
     end else if (read_busy_q) begin
       read_slot_q <= read_slot_q + 1'b1;
       if (read_slot_q == TrkSlotW'(NumTracks - 1)) read_busy_q <= 1'b0;
@@ -462,8 +569,21 @@ module gpf_regionizer
   assign trk_raddr   = {read_parity, read_slot};
 
   // TRACK READ, RAM STAGE
-  logic                fetch_active_q;
-  logic [TrkSlotW-1:0] fetch_slot_q;
+  // The sources of the swapped bank shift along with the stream, so the head
+  // entry belongs to the slot in the RAM stage.
+  logic                      fetch_active_q;
+  logic [ TrkSlotW-1:0]      fetch_slot_q;
+  logic [NumTracks-1:0][1:0] trk_source_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_source_q <= '0;
+    end else if (swap_i) begin
+      trk_source_q <= source[LinkTrk][swap_parity_i];
+    end else if (fetch_active_q) begin
+      trk_source_q <= trk_source_q >> 2;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -476,12 +596,21 @@ module gpf_regionizer
   end
 
   // TRACK READ, OUTPUT STAGE
-  slot_t        trk_slot_q;
-  logic         trk_valid_q;
-  local_track_t trk_q;
-  logic         fetch_valid;
+  slot_t                    trk_slot_q;
+  logic                     trk_valid_q;
+  local_track_t             trk_q;
+  logic                     fetch_valid;
+  logic         [WordW-1:0] fetch_word;
 
-  assign fetch_valid = fetch_active_q && (StoreCountW'(fetch_slot_q) < trk_count_q);
+  assign fetch_valid = fetch_active_q && (trk_source_q[0] != SourceEmpty);
+
+  always_comb begin
+    unique case (trk_source_q[0])
+      SourceMinus: fetch_word = trk_rdata[1+SideMinus];
+      SourcePlus: fetch_word = trk_rdata[1+SidePlus];
+      default: fetch_word = trk_rdata[0];
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -494,7 +623,7 @@ module gpf_regionizer
       trk_slot_q.last   <= fetch_active_q && (fetch_slot_q == TrkSlotW'(NumTracks - 1));
       trk_slot_q.slot   <= fetch_active_q ? SlotW'(fetch_slot_q) : '0;
       trk_valid_q       <= fetch_valid;
-      trk_q             <= fetch_valid ? local_track_t'(trk_rdata[TrackW-1:0]) : '0;
+      trk_q             <= fetch_valid ? local_track_t'(fetch_word[TrackW-1:0]) : '0;
     end
   end
 
@@ -559,6 +688,28 @@ module gpf_regionizer
     end
   end
 
+  // SEND TAP AND EXCHANGE COUNTERS
+  gpf_regionizer_send u_send (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .evt_start_i    (evt_start_i),
+      .evt_ctx_i      (evt_ctx_i),
+      .halo_cfg_i     (halo_cfg_i),
+      .commit_now_i   (commit_now_i),
+      .obj_valid_i    (obj_valid_i),
+      .obj_vertex_i   (obj_vertex_i),
+      .obj_parity_i   (obj_parity_i),
+      .obj_data_i     (obj_data_i),
+      .send_i         (loc_send),
+      .side_full_i    (side_full),
+      .side_lost_i    (side_lost),
+      .side_count_i   (side_count),
+      .select_i       (select),
+      .select_parity_i(select_parity),
+      .halo_o         (halo_o),
+      .halo_cnt_o     (halo_cnt_o)
+  );
+
   // OUTPUTS
   assign trk_slot_o       = trk_slot_q;
   assign trk_valid_o      = trk_valid_q;
@@ -577,18 +728,17 @@ module gpf_regionizer
 
   // UNUSED FIELDS
   logic unused_fields;
-  assign unused_fields = ^{cfg_i, trk_word, had_word, em_word, mu_word, vtx_word,
-                           trk_rdata[WordW-1:TrackW]};
+  assign unused_fields = ^{cfg_i, vtx_word, fetch_word[WordW-1:TrackW]};
 
   // ASSERTIONS
-  logic                              swap_seen_q;
-  logic                              swap_parity_q;
-  logic                              select_q;
-  logic                              select_parity_q;
-  logic [NumBanks-1:0]               frozen_q;  // selected for reading, write side not cleared yet
-  logic                              prev_active_q;
-  logic [   SlotW-1:0]               prev_slot_q;
-  logic [NumBanks-1:0][NumLinks-1:0] bank_object;
+  logic                swap_seen_q;
+  logic                swap_parity_q;
+  logic                select_q;
+  logic                select_parity_q;
+  logic [NumBanks-1:0] frozen_q;  // selected for reading, write side not cleared yet
+  logic                prev_active_q;
+  logic [   SlotW-1:0] prev_slot_q;
+  logic [NumBanks-1:0] bank_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -613,16 +763,10 @@ module gpf_regionizer
   end
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank_assert
-    for (genvar link = 0; link < NumLinks; link++) begin : gen_link_assert
-      assign bank_object[bank][link] = object[link] && loc_inside[link] &&
-                                       (loc_parity[link] == 1'(bank));
+    assign bank_write[bank] = |{write[bank], vtx_store[bank]};
 
-      `GPF_ASSERT(StoreWithinCapacity,
-                  !bank_object[bank][link] || count_q[bank][link] < StoreCountW'(Capacity[link]))
-    end
-
-    `GPF_ASSERT(NoWriteAtClear, !clear[bank] || !(|store[bank] || vtx_store[bank]))
-    `GPF_ASSERT(NoWriteWhileFrozen, !frozen_q[bank] || !(|store[bank] || vtx_store[bank]))
+    `GPF_ASSERT(NoWriteAtClear, !clear[bank] || !bank_write[bank])
+    `GPF_ASSERT(NoWriteWhileFrozen, !frozen_q[bank] || !bank_write[bank])
     `GPF_ASSERT(OneVertexPerEvent, !vtx_store[bank] || !vtx_valid_q[bank])
     `GPF_ASSERT(PickOnlyFrozenBank,
                 frozen_q[bank] || !(|{had_pick_q[bank], em_pick_q[bank], mu_pick_q[bank],
@@ -645,7 +789,10 @@ module gpf_regionizer
 
   // Track store
   `GPF_ASSERT(TrackReadFrozenBank, !trk_read || frozen_q[read_parity])
-  `GPF_ASSERT(TrackReadNotWritten, !(trk_read && trk_write && trk_raddr == trk_waddr))
+  for (genvar writer = 0; writer < NumWriters; writer++) begin : gen_track_assert
+    `GPF_ASSERT(TrackReadNotWritten,
+                !(trk_read && trk_write[writer] && trk_raddr == trk_waddr[writer]))
+  end
 
   // Track stream
   logic slot_follows;
@@ -656,7 +803,7 @@ module gpf_regionizer
   `GPF_ASSERT_KNOWN(TrkSlotKnown, trk_slot_o)
   `GPF_ASSERT_KNOWN(TrkValidKnown, trk_valid_o)
   `GPF_ASSERT_KNOWN(TrkKnown, trk_o)
-  `GPF_ASSERT_KNOWN(CountersKnown, {cnt_o, vertex_missing_o})
+  `GPF_ASSERT_KNOWN(CountersKnown, {cnt_o, vertex_missing_o, halo_cnt_o})
   `GPF_ASSERT_KNOWN(ReadValidKnown, {had_valid_o, em_valid_o, mu_valid_o, vtx_valid_o})
 
 endmodule

@@ -29,6 +29,10 @@ module tb_regionizer
     input logic        [HalfW-1:0] halo_phi_i,
     input logic                    commit_now_i,
 
+    // EXCHANGE
+    input halo_cfg_t                              halo_cfg_i,
+    input halo_obj_t [NumSides-1:0][NumLinks-1:0] xobj_i,
+
     // TRACK STREAM
     output slot_t        trk_slot_o,
     output logic         trk_valid_o,
@@ -47,7 +51,11 @@ module tb_regionizer
 
     // COUNTERS
     output region_cnt_t [NumLinks-1:0] cnt_o,
-    output logic                       vertex_missing_o
+    output logic                       vertex_missing_o,
+
+    // EXCHANGE OUTPUTS
+    output halo_group_t halo_o,
+    output halo_cnt_t   halo_cnt_o
 );
 
   // Random initial values can show a clock edge at time zero. The unit is held
@@ -56,6 +64,12 @@ module tb_regionizer
   logic unit_rst_n;
 
   assign unit_rst_n = rst_ni && !reset_hold;
+
+  // The receive units drive the exchange objects from reset flops. The raw
+  // inputs are random at time zero and would write the side track RAMs.
+  halo_obj_t [NumSides-1:0][NumLinks-1:0] xobj;
+
+  assign xobj = unit_rst_n ? xobj_i : '0;
 
   cfg_t cfg;
 
@@ -83,7 +97,9 @@ module tb_regionizer
       .obj_data_i      (obj_data_i),
       .hdr_accept_i    (hdr_accept_i),
       .link_flags_i    (link_flags_i),
+      .xobj_i          (xobj),
       .cfg_i           (cfg),
+      .halo_cfg_i      (halo_cfg_i),
       .commit_now_i    (commit_now_i),
       .trk_slot_o      (trk_slot_o),
       .trk_valid_o     (trk_valid_o),
@@ -98,7 +114,9 @@ module tb_regionizer
       .vtx_z0_o        (vtx_z0_o),
       .vtx_valid_o     (vtx_valid_o),
       .cnt_o           (cnt_o),
-      .vertex_missing_o(vertex_missing_o)
+      .halo_o          (halo_o),
+      .vertex_missing_o(vertex_missing_o),
+      .halo_cnt_o      (halo_cnt_o)
   );
 
 endmodule

@@ -1,5 +1,6 @@
 import random
-from dataclasses import dataclass, field
+from collections import Counter, defaultdict
+from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 import cocotb
@@ -24,6 +25,13 @@ PHI_HALF_TURN = 720
 PHI_TURN = 1440
 LOCAL_MIN, LOCAL_MAX = -512, 511
 BX_PER_ORBIT = 3564
+NUM_SIDES = 2
+MINUS, PLUS = range(NUM_SIDES)
+LOCATE_DELAY = 2  # link object at the locate input to its store write
+SEND_DELAY = 1  # locate input to the output group register
+ACTIVE_FIRST, ACTIVE_LAST = 2, 41  # port cycles P + 4 to P + 43
+LAST_SENT_PHASE = 39
+STORED_SHOWN = 64
 
 
 @dataclass(frozen=True)
@@ -39,6 +47,19 @@ class Geometry:
 DEFAULT_GEOMETRY = Geometry()
 
 
+@dataclass(frozen=True)
+class Halo:
+    send: int = 0
+    rx_minus: int = 0
+    rx_plus: int = 0
+
+    def value(self):
+        return self.send | (self.rx_minus << 1) | (self.rx_plus << 2)
+
+
+NO_HALO = Halo()
+
+
 # REFERENCE MODEL
 def wrap(d):
     if d >= PHI_HALF_TURN:
@@ -46,6 +67,21 @@ def wrap(d):
     if d < -PHI_HALF_TURN:
         return d + PHI_TURN
     return d
+
+
+def halo_discard(local_phi, geo, halo):
+    """Link object in the phi halo of an enabled receive side."""
+    return (halo.rx_minus and local_phi < -geo.core_phi_half) or (
+        halo.rx_plus and local_phi >= geo.core_phi_half
+    )
+
+
+def send_rule(eta, phi, geo, halo):
+    """Every rule of Sending but the phase limit."""
+    inside, _, _, local_phi = locate(eta, phi, geo)
+    core_phi = -geo.core_phi_half <= local_phi < geo.core_phi_half
+    band = local_phi < geo.halo_phi - geo.core_phi_half or local_phi >= geo.core_phi_half - geo.halo_phi
+    return bool(halo.send and inside and core_phi and band)
 
 
 def locate(eta, phi, geo):
@@ -117,11 +153,14 @@ class Obj:
             return pack(position + [(self.charge, 1), (self.quality, 4), (self.junk, 20)])
         return pack(position + [(self.quality, 4), (self.junk, 21)])
 
-    def expected(self, geo):
-        """The stored local object, or None when outside the region."""
+    def expected(self, geo, halo=NO_HALO):
+        """The stored local object, or None when outside the region or in an enabled side's halo."""
         inside, core, local_eta, local_phi = locate(self.eta, self.phi, geo)
-        if not inside:
+        if not inside or halo_discard(local_phi, geo, halo):
             return None
+        return self.local(local_eta, local_phi, core)
+
+    def local(self, local_eta, local_phi, core):
         local = {"pt": self.pt, "eta": local_eta, "phi": local_phi, "core": int(core)}
         if self.link == TRK:
             local.update(z0=self.z0, d0=self.d0, quality=self.quality, charge=self.charge)
@@ -130,6 +169,19 @@ class Obj:
         else:
             local.update(quality=self.quality)
         return local
+
+
+@dataclass
+class XObj(Obj):
+    """Exchange object as a receive unit delivers it, eta and phi local, in its store cycle."""
+
+    side: int = MINUS
+
+    def word(self):
+        return Obj.word(replace(self, eta=0, phi=0))
+
+    def entry(self):
+        return self.local(self.eta, self.phi, False)
 
 
 # OUTPUT LAYOUTS, from bit 0 upward
@@ -149,6 +201,8 @@ DESC_LAYOUT = [
 ]
 CLUSTER_W, MUON_W = 41, 42
 FLAGS_W = 5
+XOBJ_W = 86  # valid, parity, eta, phi, word
+LANE_W = 65
 
 
 # SCENARIO
@@ -161,6 +215,7 @@ class Event:
     headers: list = field(default_factory=lambda: [0] * NUM_LINKS)  # phase, or None when missing
     flags: list = field(default_factory=lambda: [0] * NUM_LINKS)
     objects: list = field(default_factory=list)
+    xobjs: list = field(default_factory=list)
 
     @property
     def parity(self):
@@ -175,6 +230,7 @@ class Scenario:
     def __init__(self, first_start=16):
         self.events = []
         self.shadow = [(0, DEFAULT_GEOMETRY)]  # (cycle, geometry) in cycle order
+        self.halo_shadow = [(0, NO_HALO)]
         self.commit_now = []
         self.next_start = first_start
 
@@ -196,12 +252,17 @@ class Scenario:
         self.shadow.append((cycle, geo))
         self.shadow.sort(key=lambda item: item[0])
 
-    def shadow_at(self, cycle):
-        current = DEFAULT_GEOMETRY
-        for when, geo in self.shadow:
+    def shadow_at(self, cycle, shadow=None):
+        shadow = self.shadow if shadow is None else shadow
+        current = shadow[0][1]
+        for when, value in shadow:
             if when <= cycle:
-                current = geo
+                current = value
         return current
+
+    def set_halo(self, cycle, halo):
+        self.halo_shadow.append((cycle, halo))
+        self.halo_shadow.sort(key=lambda item: item[0])
 
     def arrival_limit(self, event, link):
         """Last arrival cycle for the event's objects on a link."""
@@ -215,35 +276,93 @@ class Scenario:
         return event.start + event.headers[link] + 2
 
     # Reference
-    def geometry_of(self, event):
+    def geometry_of(self, event, shadow=None):
         """Shadow at the latest commit at or before the event's phase 0."""
-        points = [(0, DEFAULT_GEOMETRY)]
-        points += [(e.start, self.shadow_at(e.start)) for e in self.events if e.commit]
-        points += [(c, self.shadow_at(c)) for c in self.commit_now]
+        shadow = self.shadow if shadow is None else shadow
+        points = [(0, shadow[0][1])]
+        points += [(e.start, self.shadow_at(e.start, shadow)) for e in self.events if e.commit]
+        points += [(c, self.shadow_at(c, shadow)) for c in self.commit_now]
         points = [p for p in points if p[0] <= event.start]
         return max(points, key=lambda p: p[0])[1]
 
+    def halo_of(self, event):
+        return self.geometry_of(event, self.halo_shadow)
+
     def expected_store(self, event):
-        geo = self.geometry_of(event)
+        geo, halo = self.geometry_of(event), self.halo_of(event)
         stores = [[] for _ in range(NUM_LINKS)]
         vertex = None
         for obj in sorted(event.objects, key=lambda o: o.cycle):
             if obj.vertex:
                 vertex = obj.z0
                 continue
-            local = obj.expected(geo)
+            local = obj.expected(geo, halo)
             if local is not None:
                 stores[obj.link].append(local)
         return stores, vertex
 
+    def store_model(self):
+        """Slot contents of every event by the slot rule of Stores, and the
+        exchange objects lost or without room per store cycle and side."""
+        contents, sources = {}, {}
+        losses = defaultdict(lambda: [0] * NUM_SIDES)
+        for event in self.events:
+            geo, halo = self.geometry_of(event), self.halo_of(event)
+            writes = defaultdict(list)  # store cycle -> (order, link, side or None, entry)
+            for obj in event.objects:
+                local = None if obj.vertex else obj.expected(geo, halo)
+                if local is not None:
+                    writes[obj.cycle + LOCATE_DELAY].append((0, obj.link, None, local))
+            for x in event.xobjs:
+                writes[x.cycle].append((1 + x.side, x.link, x.side, x.entry()))
+            content = [[None] * cap for cap in CAPACITY]
+            source = [[None] * cap for cap in CAPACITY]
+            links, exchange = [0] * NUM_LINKS, [0] * NUM_LINKS
+            for cycle in sorted(writes):
+                for _, link, side, entry in sorted(writes[cycle], key=lambda w: w[0]):
+                    cap = CAPACITY[link]
+                    if side is None:
+                        slot = links[link]
+                        if links[link] + exchange[link] == cap:
+                            losses[cycle][source[link][slot]] += 1
+                            exchange[link] -= 1
+                        content[link][slot], source[link][slot] = entry, "link"
+                        links[link] += 1
+                    elif links[link] + exchange[link] < cap:
+                        slot = cap - 1 - exchange[link]
+                        content[link][slot], source[link][slot] = entry, side
+                        exchange[link] += 1
+                    else:
+                        losses[cycle][side] += 1
+            contents[event.number], sources[event.number] = content, source
+        return contents, sources, losses
+
+    def send_model(self):
+        """Output group per cycle (bx and lane words while active) and late beats per cycle."""
+        group, late = {}, Counter()
+        for event in self.events:
+            geo, halo = self.geometry_of(event), self.halo_of(event)
+            if halo.send:
+                for cycle in range(event.start + ACTIVE_FIRST, event.start + ACTIVE_LAST + 1):
+                    group[cycle] = (event.bx, {})
+            for obj in event.objects:
+                if obj.vertex or not send_rule(obj.eta, obj.phi, geo, halo):
+                    continue
+                phase = obj.cycle - event.start - 1
+                if phase <= LAST_SENT_PHASE:
+                    group[obj.cycle + SEND_DELAY][1][obj.link] = obj.word()
+                else:
+                    late[obj.cycle + SEND_DELAY] += 1
+        return group, late
+
     def expected_counts(self):
         accepted, outside = [0] * NUM_LINKS, [0] * NUM_LINKS
         for event in self.events:
-            geo = self.geometry_of(event)
+            geo, halo = self.geometry_of(event), self.halo_of(event)
             for obj in event.objects:
                 if obj.vertex:
                     continue
-                if obj.expected(geo) is None:
+                if obj.expected(geo, halo) is None:
                     outside[obj.link] += 1
                 else:
                     accepted[obj.link] += 1
@@ -268,12 +387,18 @@ class Scenario:
                 used[key] = "object"
                 per_link[obj.link] += 0 if obj.vertex else 1
             assert all(n <= cap for n, cap in zip(per_link, CAPACITY))
+            for x in event.xobjs:
+                # written after the bank is cleared and before it is selected for reading
+                assert event.start + 1 <= x.cycle <= event.start + SWAP - 2
+                key = ("x", x.side, x.link, x.cycle)
+                assert key not in used, f"two exchange objects in {key}"
+                used[key] = "exchange"
         for a, b in zip(self.events, self.events[1:]):
             assert b.start - a.start >= PERIOD
         for event in self.events:
             if event.commit:
                 # shadow held from the token until every link has loaded
-                for when, _ in self.shadow[1:]:
+                for when, _ in self.shadow[1:] + self.halo_shadow[1:]:
                     assert not event.start - 1 <= when <= event.start + SETTLE + 2
 
     def end_cycle(self):
@@ -297,6 +422,11 @@ def build_inputs(scenario):
         for link, phase in enumerate(e.headers)
         if phase is not None
     }
+    xobjs = defaultdict(int)
+    for event in scenario.events:
+        for x in event.xobjs:
+            value = (1 << 85) | (event.parity << 84) | ((x.eta & 0x3FF) << 74) | ((x.phi & 0x3FF) << 64)
+            xobjs[x.cycle] |= (value | x.word()) << (XOBJ_W * (NUM_LINKS * x.side + x.link))
     ctx = 0
     for cycle in range(end):
         row = {}
@@ -339,6 +469,8 @@ def build_inputs(scenario):
         row["halo_eta_i"] = geo.halo_eta
         row["halo_phi_i"] = geo.halo_phi
         row["commit_now_i"] = int(cycle in scenario.commit_now)
+        row["halo_cfg_i"] = scenario.shadow_at(cycle, scenario.halo_shadow).value()
+        row["xobj_i"] = xobjs.get(cycle, 0)
         rows.append(row)
     return rows
 
@@ -387,6 +519,8 @@ def build_inputs_idle():
         "halo_eta_i": geo.halo_eta,
         "halo_phi_i": geo.halo_phi,
         "commit_now_i": 0,
+        "halo_cfg_i": 0,
+        "xobj_i": 0,
     }
 
 
@@ -401,14 +535,22 @@ class Checker:
         self.accepted = [0] * NUM_LINKS
         self.outside = [0] * NUM_LINKS
         self.checks = 0
+        self.halo_checks = 0
+        self.sent = self.late = 0
+        self.lost = [0] * NUM_SIDES
+        self.group, self.late_model = scenario.send_model()
+        contents, sources, self.losses = scenario.store_model()
+        self.stored = {}  # cycle -> stored count per side
         events = scenario.events
         for index, event in enumerate(events):
-            stores, vertex = scenario.expected_store(event)
+            stores = contents[event.number]
+            vertex = scenario.expected_store(event)[1]
             for cycle in range(event.start + READ_FIRST, event.start + READ_LAST + 1):
                 self.read[cycle] = (event, stores, vertex)
             for slot in range(NUM_SLOTS):
-                track = stores[TRK][slot] if slot < len(stores[TRK]) else None
-                self.stream[event.start + STREAM + slot] = (event, slot, track)
+                self.stream[event.start + STREAM + slot] = (event, slot, stores[TRK][slot])
+            held = [sum(src.count(side) for src in sources[event.number]) for side in range(NUM_SIDES)]
+            self.stored[event.start + STORED_SHOWN] = held
             flags = 0
             for link in range(NUM_LINKS):
                 flags |= event.flags[link] << (FLAGS_W * link)
@@ -443,6 +585,33 @@ class Checker:
             self.outside[link] += outside
         if read_vector(dut, "vertex_missing_o"):
             self.vertex_missing_seen.append(cycle)
+        self.check_halo(dut, cycle)
+
+    def check_halo(self, dut, cycle):
+        group = read_vector(dut, "halo_o")
+        bx, lanes = self.group.get(cycle, (0, {}))
+        active = int(cycle in self.group)
+        assert group >> (NUM_LINKS * LANE_W + 12) == active, f"cycle {cycle}: halo active"
+        got_bx = (group >> (NUM_LINKS * LANE_W)) & 0xFFF
+        assert got_bx == bx, f"cycle {cycle}: halo bx {got_bx} != {bx}"
+        for link in range(NUM_LINKS):
+            lane = (group >> (LANE_W * link)) & ((1 << LANE_W) - 1)
+            expected = ((1 << 64) | lanes[link]) if link in lanes else 0
+            assert lane == expected, f"cycle {cycle}: lane {link} {lane:#x} != {expected:#x}"
+        cnt = read_vector(dut, "halo_cnt_o")
+        lost = [(cnt >> (4 * side)) & 0xF for side in range(NUM_SIDES)]
+        stored = [(cnt >> (8 + 7 * side)) & 0x7F for side in range(NUM_SIDES)]
+        late, sent = (cnt >> 22) & 7, (cnt >> 25) & 7
+        assert sent == len(lanes), f"cycle {cycle}: sent {sent} != {len(lanes)}"
+        assert late == self.late_model[cycle], f"cycle {cycle}: late {late} != {self.late_model[cycle]}"
+        expected_lost = self.losses.get(cycle - 1, [0] * NUM_SIDES)
+        assert lost == expected_lost, f"cycle {cycle}: lost {lost} != {expected_lost}"
+        expected_stored = self.stored.get(cycle, [0] * NUM_SIDES)
+        assert stored == expected_stored, f"cycle {cycle}: stored {stored} != {expected_stored}"
+        self.sent += sent
+        self.late += late
+        self.lost = [a + b for a, b in zip(self.lost, lost)]
+        self.halo_checks += 1
 
     def check_stream(self, dut, cycle):
         slot = unpack(read_vector(dut, "trk_slot_o"), SLOT_LAYOUT)
@@ -478,11 +647,12 @@ class Checker:
         for name, link, count, width, layout in sides:
             expected = stores[link]
             valid = read_vector(dut, f"{name}_valid_o")
-            stored = len(expected)
-            assert valid == (1 << stored) - 1, f"{where}: {name}_valid {valid:#x}, {stored} stored"
-            got = decode_array(read_vector(dut, f"{name}_o"), count, width, layout)[: len(expected)]
+            mask = sum(1 << slot for slot, e in enumerate(expected) if e is not None)
+            assert valid == mask, f"{where}: {name}_valid {valid:#x} != {mask:#x}"
+            got = decode_array(read_vector(dut, f"{name}_o"), count, width, layout)
             for slot, (g, e) in enumerate(zip(got, expected)):
-                assert g == e, f"{where}: {name} slot {slot} {g} != {e}"
+                if e is not None:
+                    assert g == e, f"{where}: {name} slot {slot} {g} != {e}"
         vtx_valid = read_vector(dut, "vtx_valid_o")
         vtx_z0 = signed(read_vector(dut, "vtx_z0_o"), 12)
         assert vtx_valid == int(vertex is not None), f"{where}: vtx_valid {vtx_valid}"
@@ -503,6 +673,9 @@ class Checker:
         assert seen == self.missing_swaps, f"vertex missing for events {sorted(seen)}, expected {expected}"
         expected_stream = NUM_SLOTS * len(self.scenario.events)
         assert self.checks >= expected_stream, "fewer checks than stream slots"
+        assert self.sent == sum(len(lanes) for _, lanes in self.group.values())
+        assert self.late == sum(self.late_model.values())
+        assert self.lost == [sum(c[side] for c in self.losses.values()) for side in range(NUM_SIDES)]
 
 
 async def run_scenario(dut, scenario):
@@ -519,12 +692,16 @@ async def run_scenario(dut, scenario):
     guard.cancel()
     checker.finish()
     dut._log.info(
-        "%d events, %d cycle checks, accepted %s, outside %s",
+        "%d events, %d cycle checks, accepted %s, outside %s, sent %d, late %d, lost %s",
         len(scenario.events),
         checker.checks,
         checker.accepted,
         checker.outside,
+        checker.sent,
+        checker.late,
+        checker.lost,
     )
+    return checker
 
 
 # STIMULUS HELPERS
@@ -812,6 +989,181 @@ async def stream_and_vertex(dut):
     await run_scenario(dut, scenario)
 
 
+def random_xobj(rng, side, link, cycle):
+    obj = random_object(rng, link, cycle, DEFAULT_GEOMETRY)
+    fields = {name: getattr(obj, name) for name in ("pt", "z0", "d0", "quality", "charge", "junk")}
+    eta, phi = rng.randint(LOCAL_MIN, LOCAL_MAX), rng.randint(LOCAL_MIN, LOCAL_MAX)
+    return XObj(link=link, cycle=cycle, eta=eta, phi=phi, side=side, **fields)
+
+
+def fill_exchange(rng, event, counts, first=3, last=50):
+    """counts[side][link] exchange objects at random store cycles of the event."""
+    for side in range(NUM_SIDES):
+        for link in range(NUM_LINKS):
+            cycles = rng.sample(range(event.start + first, event.start + last + 1), counts[side][link])
+            event.xobjs += [random_xobj(rng, side, link, cycle) for cycle in sorted(cycles)]
+
+
+def store_cycles(scenario, event, link):
+    """Store cycles of the event's link objects that are stored."""
+    geo, halo = scenario.geometry_of(event), scenario.halo_of(event)
+    return [
+        o.cycle + LOCATE_DELAY
+        for o in event.objects
+        if o.link == link and not o.vertex and o.expected(geo, halo) is not None
+    ]
+
+
+@cocotb.test()
+async def exchange_stores(dut):
+    """Exchange objects of both sides in every store and bank, the ends meeting, three writes a cycle."""
+    rng = random.Random(51)
+    scenario = Scenario()
+    for number in range(10):
+        headers = [rng.randint(0, 7) for _ in range(NUM_LINKS)]
+        scenario.add_event(headers=headers, bx=rng.randint(0, BX_PER_ORBIT - 1))
+    fill_random(rng, scenario, scenario.geometry_of)
+    events = scenario.events
+
+    # random loads, light to overfull
+    for event in events[:6]:
+        counts = [[rng.randint(0, CAPACITY[link] // 2 + 3) for link in range(NUM_LINKS)] for _ in range(NUM_SIDES)]
+        fill_exchange(rng, event, counts)
+
+    # link objects arriving last take the exchange slots of a full store
+    late_links = events[6]
+    late_links.objects = [o for o in late_links.objects if o.link != MU or o.vertex]
+    fill_exchange(rng, late_links, [[min(CAPACITY[link], 7) for link in range(NUM_LINKS)]] * NUM_SIDES, 3, 9)
+    muons = [random_object(rng, MU, 0, DEFAULT_GEOMETRY, near=0) for _ in range(CAPACITY[MU])]
+    for n, obj in enumerate(muons):
+        obj.eta, obj.phi = 10 * n, -5 * n
+        obj.link, obj.cycle = MU, late_links.start + 30 + n
+        late_links.objects.append(obj)
+
+    # exchange objects arriving last find the store full
+    full_links = events[7]
+    full_links.objects = [o for o in full_links.objects if o.link != HAD]
+    place(scenario, full_links, HAD, [random_object(rng, HAD, 0, DEFAULT_GEOMETRY) for _ in range(CAPACITY[HAD])])
+    for obj in full_links.objects[-CAPACITY[HAD] :]:
+        obj.eta, obj.phi = rng.randint(-150, 150), rng.randint(-140, 140)
+    fill_exchange(rng, full_links, [[0, 6, 0, 0], [0, 6, 0, 0]], 40, 50)
+
+    # one link write and both exchange writes of one class in one cycle
+    for event in events[8:]:
+        for link in range(NUM_LINKS):
+            for cycle in store_cycles(scenario, event, link)[:3]:
+                if event.start + 3 <= cycle <= event.start + SWAP - 2:
+                    for side in range(NUM_SIDES):
+                        event.xobjs.append(random_xobj(rng, side, link, cycle))
+
+    contents, sources, losses = scenario.store_model()
+    lost_to_link = sum(
+        1
+        for event in events
+        for link in range(NUM_LINKS)
+        for cycle in store_cycles(scenario, event, link)
+        if cycle in losses and any(x.cycle < cycle and x.link == link for x in event.xobjs)
+    )
+    assert lost_to_link > 0 and sum(sum(c) for c in losses.values()) > 0
+    held = [[{src for src in sources[e.number][link]} for link in range(NUM_LINKS)] for e in events[:6]]
+    assert all(
+        any(side in held[number][link] for number in range(6) if number % 2 == parity)
+        for link in range(NUM_LINKS)
+        for side in range(NUM_SIDES)
+        for parity in (0, 1)
+    ), "both sides in every store and bank"
+    assert sources[late_links.number][MU] == ["link"] * CAPACITY[MU]
+    assert sources[full_links.number][HAD] == ["link"] * CAPACITY[HAD]
+    triple = [
+        (e.number, link)
+        for e in events[8:]
+        for link in range(NUM_LINKS)
+        if set(store_cycles(scenario, e, link)) & {x.cycle for x in e.xobjs if x.link == link and x.side == MINUS}
+        & {x.cycle for x in e.xobjs if x.link == link and x.side == PLUS}
+    ]
+    assert len({link for _, link in triple}) == NUM_LINKS, triple
+    await run_scenario(dut, scenario)
+
+
+def band_objects(rng, geo, link):
+    """Objects on both sides of the phi halo, core and send band edges, in the eta core and halo."""
+    cph, hp = geo.core_phi_half, geo.halo_phi
+    phis = {-cph - hp - 1, -cph - hp, -cph - 1, -cph, hp - cph - 1, hp - cph, cph - hp - 1, cph - hp, cph - 1, cph}
+    phis |= {cph + hp - 1, cph + hp, 0}
+    etas = [0, geo.core_eta_half, -geo.core_eta_half - geo.halo_eta]
+    points = [(eta, phi) for phi in sorted(phis) for eta in etas]
+    objects = global_objects(geo, points, link, rng)
+    rng.shuffle(objects)
+    return objects
+
+
+def spread(scenario, event, link, objects, rng):
+    """Objects at random cycles over the whole arrival range of the link, so some come late."""
+    first, last = scenario.first_arrival(event, link), scenario.arrival_limit(event, link)
+    cycles = sorted(rng.sample(range(first, last + 1), len(objects)))
+    for obj, cycle in zip(objects, cycles):
+        obj.link, obj.cycle = link, cycle
+        event.objects.append(obj)
+
+
+@cocotb.test()
+async def send_tap(dut):
+    """Send enable by token and commit_now, the active window, the send band, late objects, the
+    link halo discard, and geometry and enables changing at the token."""
+    rng = random.Random(61)
+    scenario = Scenario()
+    narrow = Geometry(center_eta=-200, center_phi=700, core_eta_half=100, core_phi_half=60, halo_eta=40, halo_phi=30)
+    wide = Geometry(center_phi=-650, core_phi_half=40, halo_phi=90)  # send band covers the whole core
+    plan = [
+        # (commit, geometry, enables, headers)
+        (False, None, None, [0, 0, 0, 0]),
+        (True, narrow, Halo(send=1, rx_minus=1), [7, 3, 0, 6]),
+        (False, None, None, [1, 7, 2, 0]),
+        (True, wide, Halo(send=1, rx_plus=1), [7, 7, 7, 7]),
+        (False, None, None, [0, 1, 2, 3]),
+        (True, DEFAULT_GEOMETRY, Halo(rx_minus=1, rx_plus=1), [2, 2, 2, 2]),
+        (False, None, None, [0, 5, 0, 5]),
+    ]
+    for commit, geo, halo, headers in plan:
+        event = scenario.add_event(commit=commit, headers=headers, bx=rng.randint(0, BX_PER_ORBIT - 1))
+        if geo is not None:
+            scenario.set_shadow(event.start - 10, geo)
+            scenario.set_halo(event.start - 9, halo)
+    # send enable by commit_now in an idle gap, used by the next event without a token
+    gap = scenario.next_start + READ_LAST
+    scenario.set_shadow(gap - 6, narrow)
+    scenario.set_halo(gap - 5, Halo(send=1, rx_plus=1))
+    scenario.commit_now.append(gap)
+    scenario.next_start = gap + 20
+    scenario.add_event(headers=[0, 0, 0, 0])
+    scenario.add_event(headers=[7, 7, 7, 7])
+
+    for event in scenario.events:
+        geo = scenario.geometry_of(event)
+        for link in range(NUM_LINKS):
+            objects = band_objects(rng, geo, link)[: CAPACITY[link]]
+            if link == MU:
+                objects = [Obj(link=MU, cycle=0, z0=event.number, vertex=True)] + objects
+            spread(scenario, event, link, objects, rng)
+
+    group, late = scenario.send_model()
+    halos = [scenario.halo_of(e) for e in scenario.events]
+    assert [h.send for h in halos] == [0, 1, 1, 1, 1, 0, 0, 1, 1]
+    sent_events = {e.number for e in scenario.events for c in range(e.start, e.start + 42) if group.get(c, (0, {}))[1]}
+    assert sent_events == {1, 2, 3, 4, 7, 8}
+    assert sum(late.values()) > 0 and sum(len(lanes) for _, lanes in group.values()) > 20
+    discarded = [
+        o
+        for e in scenario.events
+        for o in e.objects
+        if not o.vertex
+        and locate(o.eta, o.phi, scenario.geometry_of(e))[0]
+        and o.expected(scenario.geometry_of(e), halos[e.number]) is None
+    ]
+    assert len(discarded) > 10
+    await run_scenario(dut, scenario)
+
+
 def test_regionizer():
     unit = Path(__file__).parent
     run_cocotb(
@@ -822,7 +1174,10 @@ def test_regionizer():
         sources=[
             "rtl/gpf_pkg.sv",
             "rtl/gpf_ram_1r1w.sv",
+            "rtl/gpf_reset_sync.sv",
+            "rtl/gpf_store_slots.sv",
             "rtl/gpf_regionizer_locate.sv",
+            "rtl/gpf_regionizer_send.sv",
             "rtl/gpf_regionizer.sv",
             unit / "tb_regionizer.sv",
         ],
@@ -842,7 +1197,10 @@ def test_regionizer_macro():
             "dv/models/fakeregfile_64x64.sv",
             "dv/models/fakeregfile_128x64.sv",
             "rtl/gpf_ram_1r1w.sv",
+            "rtl/gpf_reset_sync.sv",
+            "rtl/gpf_store_slots.sv",
             "rtl/gpf_regionizer_locate.sv",
+            "rtl/gpf_regionizer_send.sv",
             "rtl/gpf_regionizer.sv",
             unit / "tb_regionizer.sv",
         ],
