@@ -22,6 +22,7 @@ PUP_HEADER_TAG = 0xC3
 PUP_TRAILER_TAG = 0x3C
 
 LINKS = ("TRK", "HAD", "EM", "MU")
+SIDES = ("minus", "plus")
 TRK, HAD, EM, MU = range(4)
 CAPACITY = (32, 24, 16, 4)
 FLAG_NAMES = ("bx_mismatch", "truncated", "overlong", "missing", "framing")
@@ -213,6 +214,8 @@ class FrameHeader:
     flags: tuple          # per link, a tuple of five bits in FLAG_NAMES order
     vtx_missing: int
     dropped: int
+    halo_minus: int = 0
+    halo_plus: int = 0
 
 
 @dataclass(frozen=True)
@@ -225,7 +228,8 @@ class FrameTrailer:
 def pack_frame_header(header, tag=HEADER_TAG):
     word = (put_field(header.bx, 0, 12, "bx") | put_field(header.built, 16, 7, "built")
             | put_field(header.emitted, 24, 7, "emitted") | put_field(header.vtx_missing, 52, 1, "vtx_missing")
-            | put_field(header.dropped, 53, 1, "dropped") | put_field(tag, 56, 8, "tag"))
+            | put_field(header.dropped, 53, 1, "dropped") | put_field(header.halo_minus, 54, 1, "halo_minus")
+            | put_field(header.halo_plus, 55, 1, "halo_plus") | put_field(tag, 56, 8, "tag"))
     for link, bits in enumerate(header.flags):
         for position, bit in enumerate(bits):
             word |= put_field(bit, 32 + 5 * link + position, 1, FLAG_NAMES[position])
@@ -236,12 +240,13 @@ def unpack_frame_header(word):
     flags = tuple(tuple(get_field(word, 32 + 5 * link + position, 1) for position in range(5))
                   for link in range(4))
     return FrameHeader(bx=get_field(word, 0, 12), built=get_field(word, 16, 7), emitted=get_field(word, 24, 7),
-                       flags=flags, vtx_missing=get_field(word, 52, 1), dropped=get_field(word, 53, 1))
+                       flags=flags, vtx_missing=get_field(word, 52, 1), dropped=get_field(word, 53, 1),
+                       halo_minus=get_field(word, 54, 1), halo_plus=get_field(word, 55, 1))
 
 
 def frame_header_tag_ok(word, tag=HEADER_TAG):
     return get_field(word, 56, 8) == tag and get_field(word, 12, 4) == 0 and get_field(word, 23, 1) == 0 \
-        and get_field(word, 31, 1) == 0 and get_field(word, 54, 2) == 0
+        and get_field(word, 31, 1) == 0
 
 
 def pack_frame_trailer(trailer, tag=TRAILER_TAG):

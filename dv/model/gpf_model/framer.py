@@ -13,10 +13,13 @@ def frame_crc(words):
 
 
 def build_frame(bx, built, emitted_words, suppressed, truncated, link_flags, vtx_missing, dropped,
-                header_tag=HEADER_TAG, trailer_tag=TRAILER_TAG):
+                header_tag=HEADER_TAG, trailer_tag=TRAILER_TAG, halo_flags=None):
     flags = tuple(tuple(int(link_flags[link][name]) for name in FLAG_NAMES) for link in range(4))
+    halo_flags = halo_flags or {}
     header = pack_frame_header(FrameHeader(bx=bx, built=built, emitted=len(emitted_words), flags=flags,
-                                           vtx_missing=int(vtx_missing), dropped=int(dropped)), header_tag)
+                                           vtx_missing=int(vtx_missing), dropped=int(dropped),
+                                           halo_minus=int(halo_flags.get("minus", False)),
+                                           halo_plus=int(halo_flags.get("plus", False))), header_tag)
     slots = list(emitted_words) + [0] * (SLOTS - len(emitted_words))
     words = [header] + slots + [pack_frame_trailer(FrameTrailer(suppressed, truncated, 0), trailer_tag)]
     words[-1] |= frame_crc(words) << 32

@@ -2,13 +2,13 @@ from dataclasses import dataclass, field
 
 from .cadence import run_cadence
 from .candidates import charged_candidates, neutral_candidates, neutral_seeds, pv_flags, subtract
-from .formats import (CLOSE_PHASE, DECISION_PHASE, EM, HAD, HEADER_PHASE, LINKS, MU, PUP_HEADER_TAG, PUP_TRAILER_TAG,
-                      UNPACKERS, unpack_vertex)
+from .formats import (CAPACITY, CLOSE_PHASE, DECISION_PHASE, EM, HAD, HEADER_PHASE, LINKS, MU, PUP_HEADER_TAG,
+                      PUP_TRAILER_TAG, SIDES, unpack_vertex)
 from .framer import OutputBuffer, build_frame
+from .halo import BANK_READ_PHASE, check_halo_in, receive_side, send, store_event
 from .linking import link_objects
 from .packer import pack, pack_puppi
 from .receiver import run_link
-from .region import store
 from .regs import (BY_NAME, COUNTER_NAMES, FLAG_COUNTERS, CounterBank, Timeline, config_for, decode,
                    run_apb_writes, shadow_at)
 from .sorter import sort_and_truncate
@@ -25,7 +25,8 @@ class Trace:
     beats holds one list per link of (cycle, data, last, user) transfers, apb
     the accesses as (cycle, write, address, data, strobes). out_transfers and
     pup_transfers are the cycles of the words accepted on the main and the
-    PUPPI lane, or None for a lane that was always ready.
+    PUPPI lane, or None for a lane that was always ready. halo_in maps "minus"
+    and "plus" to the HaloBeat list of that input group in cycle order.
     """
 
     ready_cycle: int
@@ -34,15 +35,19 @@ class Trace:
     apb: list = field(default_factory=list)
     out_transfers: list | None = None
     pup_transfers: list | None = None
+    halo_in: dict = field(default_factory=dict)
 
 
 @dataclass
 class Event:
     """One started event whose frame decision falls in the trace.
 
-    The plain fields describe the main lane. The pup_ fields are the PUPPI
-    stream of the same event: its counts, the emitted words in order, whether
-    its PUPPI frame was dropped, and the 48 frame words (None when dropped).
+    The plain fields describe the main lane. Lists per object follow the lists
+    in objects, which are in slot order, so a position equals the slot until
+    objects of the exchange fill a store from the top. The pup_ fields are the
+    PUPPI stream of the same event: its counts, the emitted words in order,
+    whether its PUPPI frame was dropped, and the 48 frame words (None when
+    dropped).
     """
 
     phase0: int
@@ -60,13 +65,13 @@ class Event:
     vertex_z0: int = 0
     candidates: list = field(default_factory=list)   # built, before suppression
     emitted_words: list = field(default_factory=list)
-    pv: list = field(default_factory=list)           # PV flag per track slot
-    links: list = field(default_factory=list)        # TrackLink per track slot
-    em_links: list = field(default_factory=list)     # track slot or None per EM cluster
-    mu_links: list = field(default_factory=list)     # track slot or None per muon
+    pv: list = field(default_factory=list)           # PV flag per stored track
+    links: list = field(default_factory=list)        # TrackLink per stored track
+    em_links: list = field(default_factory=list)     # stored track position or None per EM cluster
+    mu_links: list = field(default_factory=list)     # stored track position or None per muon
     electrons: list = field(default_factory=list)    # electron tag per EM cluster
-    track_sums: list = field(default_factory=list)   # per hadronic cluster slot
-    remainders: dict = field(default_factory=dict)   # HAD and EM, per cluster slot
+    track_sums: list = field(default_factory=list)   # per stored hadronic cluster
+    remainders: dict = field(default_factory=dict)   # HAD and EM, per stored cluster
     neutrals: list = field(default_factory=list)     # one record per neutral built
     pup_suppressed: int = 0
     pup_truncated: int = 0
@@ -74,6 +79,11 @@ class Event:
     pup_dropped: bool = False
     pup_words: list | None = None
     pup_emitted_words: list = field(default_factory=list)
+    halo_flags: dict = field(default_factory=lambda: {side: False for side in SIDES})
+    halo_sides: dict = field(default_factory=dict)   # side -> SideEvent
+    stores: dict = field(default_factory=dict)       # link name -> StoreLog
+    extras: dict = field(default_factory=dict)       # link name -> cycles of extra object beats
+    capacity_drops: dict = field(default_factory=dict)   # link name -> object beats beyond the capacity
 
     @property
     def header_cycle(self):
@@ -99,6 +109,12 @@ class Result:
     commit_busy: Timeline | None = None              # STATUS bits on their own, for reads near a lock
     commit_pending: Timeline | None = None
     pup_frames: list = field(default_factory=list)
+    halo_out: list = field(default_factory=list)     # HaloBeat of every cycle the output group is not all zero
+
+
+def beyond_capacity(link, link_event):
+    objects = link_event.received - 1 if link == MU else link_event.received
+    return max(0, min(link_event.count, objects) - CAPACITY[link])
 
 
 def check_trace(trace):
@@ -113,6 +129,7 @@ def check_trace(trace):
     apb_cycles = [access[0] for access in trace.apb]
     if any(later <= earlier for earlier, later in zip(apb_cycles, apb_cycles[1:])):
         raise ValueError("APB accesses must be in distinct, increasing cycles")
+    check_halo_in(trace.halo_in)
 
 
 class Model:
@@ -147,14 +164,30 @@ class Model:
                 for cycle in link_event.extras:
                     counters.add(f"{prefix}_OVERFLOW", cycle, cycle, cycle + COUNT_SLACK)
 
+        # HALO EXCHANGE
+        configs = [config_for(phase0, apb.commits) for phase0 in phase0s]
+        sending = send(starts, configs, links, end)
+        for cycle, sent_cycle in sending.sent:
+            counters.add("HALO_SENT", sent_cycle, cycle, cycle + COUNT_SLACK)
+        for cycle in sending.late:
+            counters.add("HALO_LATE", cycle, cycle, cycle + COUNT_SLACK)
+        sides = {}
+        for side in SIDES:
+            side_events, gaps = receive_side(side, trace.halo_in.get(side, []), starts, configs, trace.ready_cycle,
+                                             end)
+            sides[side] = side_events
+            for cycle in gaps:
+                counters.add(f"HALO_{side.upper()}_DISCARDED", cycle, cycle, cycle + COUNT_SLACK)
+
         # EVENTS
         buffer = OutputBuffer(trace.out_transfers)
         pup_buffer = OutputBuffer(trace.pup_transfers)
         events, frames, pup_frames = [], [], []
         for index, start in enumerate(starts):
-            config = config_for(start.phase0, apb.commits)
+            config = configs[index]
             link_events = [link_result.events[index] for link_result in links]
-            event = self.build_event(start, config, link_events, counters)
+            side_events = [sides[side][index] for side in SIDES]
+            event = self.build_event(start, config, link_events, counters, side_events)
             counters.add("EVENTS", start.phase0, start.phase0, start.phase0 + STATE_SLACK)
             decision = event.decision_cycle
             if decision > end:
@@ -163,14 +196,15 @@ class Model:
             event.dropped = not written
             if written:
                 event.words = build_frame(event.bx, event.built, event.emitted_words, event.suppressed,
-                                          event.truncated, event.flags, event.vtx_missing, dropped_flag)
+                                          event.truncated, event.flags, event.vtx_missing, dropped_flag,
+                                          halo_flags=event.halo_flags)
                 frames.append(event.words)
             written, dropped_flag = pup_buffer.decide(decision, event.header_cycle)
             event.pup_dropped = not written
             if written:
                 event.pup_words = build_frame(event.bx, event.built, event.pup_emitted_words, event.pup_suppressed,
                                               event.pup_truncated, event.flags, event.vtx_missing, dropped_flag,
-                                              PUP_HEADER_TAG, PUP_TRAILER_TAG)
+                                              PUP_HEADER_TAG, PUP_TRAILER_TAG, halo_flags=event.halo_flags)
                 pup_frames.append(event.pup_words)
             self.count_event(event, counters)
             events.append(event)
@@ -183,23 +217,34 @@ class Model:
         unsettled = {name for name in COUNTER_NAMES if counters.read(name, end + 1) is None}
         return Result(events=events, frames=frames, counters=settled, apb_reads=reads, lock_log=cadence.lock_log,
                       apb_responses=responses, unsettled=unsettled, started=len(starts),
-                      commit_busy=apb.tracker.busy, commit_pending=apb.tracker.pending, pup_frames=pup_frames)
+                      commit_busy=apb.tracker.busy, commit_pending=apb.tracker.pending, pup_frames=pup_frames,
+                      halo_out=sending.beats)
 
-    def build_event(self, start, config, link_events, counters):
-        stored = {}
-        for link, link_event in enumerate(link_events):
-            objects, outside = store(link_event.objects, UNPACKERS[link], config)
-            stored[LINKS[link]] = objects
-            for item in objects:
-                counters.add(f"{LINKS[link]}_ACCEPTED", item.cycle, item.cycle, item.cycle + COUNT_SLACK)
-            for cycle in outside:
-                counters.add(f"{LINKS[link]}_OUTSIDE", cycle, cycle, cycle + COUNT_SLACK)
+    def build_event(self, start, config, link_events, counters, side_events=()):
+        # STORES
+        logs, outside = store_event(link_events, side_events, config)
+        stored = {name: log.stored for name, log in logs.items()}
+        for link, name in enumerate(LINKS):
+            for item in stored[name]:
+                if not item.exchanged:
+                    counters.add(f"{name}_ACCEPTED", item.cycle, item.cycle, item.cycle + COUNT_SLACK)
+            for cycle in outside[link]:
+                counters.add(f"{name}_OUTSIDE", cycle, cycle, cycle + COUNT_SLACK)
+        self.count_exchange(start, side_events, logs, counters)
 
         vertex = link_events[MU].vertex
         vertex_z0 = unpack_vertex(vertex[1]).z0 if vertex else 0
         event = Event(phase0=start.phase0, bx=start.bx, config=config,
                       flags={link: link_events[link].flags for link in range(len(LINKS))},
-                      vtx_missing=vertex is None, objects=stored, vertex_z0=vertex_z0)
+                      vtx_missing=vertex is None, objects=stored, vertex_z0=vertex_z0,
+                      halo_flags={side: False for side in SIDES})
+        for side_event in side_events:
+            event.halo_flags[side_event.side] = side_event.flagged
+            event.halo_sides[side_event.side] = side_event
+        event.stores = logs
+        event.extras = {LINKS[link]: list(link_event.extras) for link, link_event in enumerate(link_events)}
+        event.capacity_drops = {LINKS[link]: beyond_capacity(link, link_event)
+                                for link, link_event in enumerate(link_events)}
 
         tracks, hadronic, em, muons = (stored[name] for name in LINKS)
         pv = pv_flags(tracks, vertex_z0, config)
@@ -234,6 +279,26 @@ class Model:
         event.pup_emitted = len(emitted_words)
         event.pup_emitted_words = emitted_words
         return event
+
+    def count_exchange(self, start, side_events, logs, counters):
+        limit = start.phase0 + CLOSE_PHASE + COUNT_SLACK
+        for side_event in side_events:
+            prefix = f"HALO_{side_event.side.upper()}"
+            if side_event.flagged:
+                cycle = side_event.flag_cycle
+                counters.add(f"{prefix}_FLAGGED", cycle, cycle, max(limit, cycle + COUNT_SLACK))
+            for cycle in side_event.idle:
+                counters.add(f"{prefix}_DISCARDED", cycle, cycle, cycle + COUNT_SLACK)
+        for log in logs.values():
+            discarded = [(cycle, side) for cycle, side, _reason in log.rejected] + list(log.full)
+            discarded += [(cycle, side) for cycle, side, _slot in log.lost]
+            for cycle, side in discarded:
+                counters.add(f"HALO_{side.upper()}_DISCARDED", cycle, cycle, cycle + COUNT_SLACK)
+        read = start.phase0 + BANK_READ_PHASE
+        for side in SIDES:
+            held = sum(1 for log in logs.values() for item in log.stored if item.source == side)
+            if held:
+                counters.add(f"HALO_{side.upper()}_STORED", read, amount=held)
 
     def count_event(self, event, counters):
         decision = event.decision_cycle

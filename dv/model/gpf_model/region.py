@@ -39,16 +39,9 @@ class StoredObject:
     cycle: int            # cycle the object beat was received
     obj: object           # the unpacked link word
     placement: Placement
+    source: str = "link"  # link, minus or plus
 
+    @property
+    def exchanged(self):
+        return self.source != "link"
 
-def store(received, unpack, config):
-    """Split received (cycle, word) pairs into stored objects in arrival order and outside cycles."""
-    stored, outside = [], []
-    for cycle, word in received:
-        obj = unpack(word)
-        placement = place(obj.eta, obj.phi, config)
-        if placement.inside:
-            stored.append(StoredObject(len(stored), cycle, obj, placement))
-        else:
-            outside.append(cycle)
-    return stored, outside

@@ -48,12 +48,15 @@ LINK_COUNTERS = ("BX_MISMATCH", "TRUNCATED", "OVERLONG", "MISSING", "FRAMING", "
 EVENT_COUNTERS = ("EVENTS", "FRAMES", "FRAMES_DROPPED", "LOCK_LOST", "VERTEX_MISSING", "APB_ERRORS",
                   "CAND_BUILT", "CAND_SUPPRESSED", "CAND_TRUNCATED", "CAND_EMITTED", "PUP_FRAMES",
                   "PUP_FRAMES_DROPPED", "PUP_CAND_EMITTED", "PUP_CAND_TRUNCATED", "PUP_CAND_SUPPRESSED")
+HALO_COUNTERS = ("HALO_MINUS_FLAGGED", "HALO_MINUS_STORED", "HALO_MINUS_DISCARDED", "HALO_PLUS_FLAGGED",
+                 "HALO_PLUS_STORED", "HALO_PLUS_DISCARDED", "HALO_SENT", "HALO_LATE")
+HALO_COUNTER_BASE = 0x340
 FLAG_COUNTERS = {"bx_mismatch": "BX_MISMATCH", "truncated": "TRUNCATED", "overlong": "OVERLONG",
                  "missing": "MISSING", "framing": "FRAMING"}
 
 REGISTERS = [
     Register("ID", 0x000, "RO", (Field("id", 0, 32, 0x47504643),)),
-    Register("VERSION", 0x004, "RO", (Field("version", 0, 32, 0x00010100),)),
+    Register("VERSION", 0x004, "RO", (Field("version", 0, 32, 0x00010200),)),
     Register("CTRL", 0x008, "RW", (Field("cnt_clear", 0, 1, 0),)),
     Register("COMMIT", 0x00C, "RW", (Field("commit", 0, 1, 0),)),
     Register("STATUS", 0x010, "RO", (Field("locked", 0, 1, 0), Field("commit_busy", 1, 1, 0),
@@ -78,6 +81,8 @@ REGISTERS = [
     _shadow("ELE_TAG", 0x080, Field("ele_quality_min", 0, 4, 8), Field("ele_ep_tolerance", 8, 8, 8)),
     _shadow("RES_K", 0x084, Field("res_k", 0, 8, 0x20)),
     _shadow("PUPPI_R2", 0x088, Field("rmin_sq", 0, 16, 5), Field("r0_sq", 16, 16, 4727)),
+    _shadow("HALO_CTRL", 0x08C, Field("send_enable", 0, 1, 0), Field("rx_minus_enable", 1, 1, 0),
+            Field("rx_plus_enable", 2, 1, 0)),
 ]
 REGISTERS += [_shadow(f"PUPPI_MEDIAN{b}", 0x090 + 4 * b, Field(f"puppi_median{b}", 0, 16, 1024, True))
               for b in range(4)]
@@ -95,6 +100,7 @@ REGISTERS += [_shadow(f"EM_RES{i}", 0x140 + 4 * i, Field(f"em_res{i}", 0, 16, 8 
 REGISTERS += [Register(f"{prefix}_{name}", 0x200 + 0x40 * link + 4 * index, "CNT")
               for link, prefix in enumerate(LINKS) for index, name in enumerate(LINK_COUNTERS)]
 REGISTERS += [Register(name, 0x300 + 4 * index, "CNT") for index, name in enumerate(EVENT_COUNTERS)]
+REGISTERS += [Register(name, HALO_COUNTER_BASE + 4 * index, "CNT") for index, name in enumerate(HALO_COUNTERS)]
 
 BY_OFFSET = {register.offset: register for register in REGISTERS}
 BY_NAME = {register.name: register for register in REGISTERS}

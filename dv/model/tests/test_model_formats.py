@@ -46,7 +46,8 @@ def test_output_words_round_trip():
 
         flags = tuple(tuple(unsigned(rng, 1) for _ in range(5)) for _ in range(4))
         header = FrameHeader(bx=int(rng.integers(0, 3564)), built=unsigned(rng, 7), emitted=unsigned(rng, 7),
-                             flags=flags, vtx_missing=unsigned(rng, 1), dropped=unsigned(rng, 1))
+                             flags=flags, vtx_missing=unsigned(rng, 1), dropped=unsigned(rng, 1),
+                             halo_minus=unsigned(rng, 1), halo_plus=unsigned(rng, 1))
         word = formats.pack_frame_header(header)
         assert formats.unpack_frame_header(word) == header
         assert formats.frame_header_tag_ok(word)
@@ -90,6 +91,8 @@ def test_frame_header_positions():
     assert formats.pack_frame_header(FrameHeader(0, 0, 0, link3_framing, 0, 0)) == (0xA5 << 56) | (1 << 51)
     word = formats.pack_frame_header(FrameHeader(3563, 127, 46, no_flags, 1, 1))
     assert word == (0xA5 << 56) | (1 << 53) | (1 << 52) | (46 << 24) | (127 << 16) | 3563
+    assert formats.pack_frame_header(FrameHeader(0, 0, 0, no_flags, 0, 0, 1, 0)) == (0xA5 << 56) | (1 << 54)
+    assert formats.pack_frame_header(FrameHeader(0, 0, 0, no_flags, 0, 0, 0, 1)) == (0xA5 << 56) | (1 << 55)
 
 
 def test_candidate_positions():
