@@ -3,10 +3,14 @@ rtl/gpf_pkg.sv
 rtl/gpf_puppi_tables_pkg.sv
 rtl/gpf_ram_1r1w.sv
 rtl/gpf_counter.sv
+rtl/gpf_reset_sync.sv
 rtl/gpf_cadence.sv
 rtl/gpf_link_rx.sv
 rtl/gpf_regionizer_locate.sv
+rtl/gpf_store_slots.sv
+rtl/gpf_regionizer_send.sv
 rtl/gpf_regionizer.sv
+rtl/gpf_halo_rx.sv
 rtl/gpf_regs.sv
 rtl/gpf_had_linker_pe.sv
 rtl/gpf_had_linker.sv
