@@ -10,19 +10,22 @@ module gpf_framer_formal #(
     parameter logic [7:0] HeaderTag = gpf_pkg::HeaderTag,
     parameter logic [7:0] TrailerTag = gpf_pkg::TrailerTag
 ) (
-    input logic                                     clk_i,
-    input logic                                     event_i,
-    input logic               [         CountW-1:0] kept_i,
-    input logic               [         CountW-1:0] truncated_i,
-    input logic               [gpf_pkg::IndexW-1:0] index_i,
-    input logic                                     desc_valid_i,
-    input gpf_pkg::evt_desc_t                       desc_i,
-    input logic               [gpf_pkg::CountW-1:0] suppressed_i,
-    input logic               [ gpf_pkg::WordW-1:0] word_i,
-    input logic                                     ready_i
+    input logic                                       clk_i,
+    input logic                                       event_i,
+    input logic               [           CountW-1:0] kept_i,
+    input logic               [           CountW-1:0] truncated_i,
+    input logic               [  gpf_pkg::IndexW-1:0] index_i,
+    input logic                                       desc_valid_i,
+    input gpf_pkg::evt_desc_t                         desc_i,
+    input logic               [  gpf_pkg::CountW-1:0] suppressed_i,
+    input logic               [   gpf_pkg::WordW-1:0] word_i,
+    input logic                                       ready_i,
+    input logic               [gpf_pkg::NumSides-1:0] flags_i,
+    input logic                                       flags_valid_i
 );
 
   import gpf_pkg::WordW;
+  import gpf_pkg::NumSides;
 
   localparam int unsigned PhaseW = $clog2(Cadence);
   localparam int unsigned SlotCountW = $clog2(Slots + 1);
@@ -31,6 +34,9 @@ module gpf_framer_formal #(
   localparam int unsigned DelayW = $clog2(DecisionDelay + 1);
   localparam int unsigned LaneDelay = 3;  // decision to header on the lane
   localparam int unsigned HistoryLen = DecisionDelay + LaneDelay + FrameWords - 1;
+  localparam int unsigned FlagDepth = 4;
+  localparam int unsigned FlagCountW = $clog2(FlagDepth + 1);
+  localparam int unsigned HaloMinusBit = 54;
 
   // RESET
   logic init_q = 1'b1;
@@ -99,10 +105,37 @@ module gpf_framer_formal #(
     end
   end
 
-  // The descriptor of the next event arrives after the decision.
-  logic desc_valid;
+  // HALO FLAGS
+  // Reports come in event order, each before the descriptor of its event, and
+  // at most four wait. A queue of the harness keeps them apart from the design.
+  logic                                flags_push;
+  logic                                flags_pop;
+  logic [FlagCountW-1:0]               flags_count_q;
+  logic [ FlagDepth-1:0][NumSides-1:0] flags_queue_q;
+  logic [  NumSides-1:0]               frame_flags_q;
+  logic                                desc_valid;
 
-  assign desc_valid = desc_valid_i && !pending;
+  // The descriptor of the next event arrives after the decision, with its flags reported.
+  assign desc_valid = desc_valid_i && !pending && rst_ni && flags_count_q != '0;
+  assign flags_push = rst_ni && flags_valid_i && flags_count_q < FlagCountW'(FlagDepth);
+  assign flags_pop  = desc_valid;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flags_count_q <= '0;
+      frame_flags_q <= '0;
+    end else begin
+      flags_count_q <= flags_count_q + FlagCountW'(flags_push) - FlagCountW'(flags_pop);
+      if (flags_pop) frame_flags_q <= flags_queue_q[0];
+      for (int i = 0; i < FlagDepth; i++) begin
+        if (flags_push && 32'(flags_count_q) - 32'(flags_pop) == i) begin
+          flags_queue_q[i] <= flags_i;
+        end else if (flags_pop) begin
+          flags_queue_q[i] <= (i + 1 < FlagDepth) ? flags_queue_q[(i+1)%FlagDepth] : '0;
+        end
+      end
+    end
+  end
 
   // WORD STORE
   // Free data with the read latency, and the zero word after a cycle without a read.
@@ -139,28 +172,30 @@ module gpf_framer_formal #(
       .HeaderTag    (HeaderTag),
       .TrailerTag   (TrailerTag)
   ) u_framer (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .drain_first_i    (start),
-      .drain_active_i   (drain_active),
-      .drain_valid_i    (drain_valid),
-      .drain_index_i    (index_i),
-      .drain_kept_i     (kept),
-      .drain_truncated_i(truncated_i),
-      .desc_valid_i     (desc_valid),
-      .desc_i           (desc_i),
-      .suppressed_i     (suppressed_i),
-      .word_read_o      (word_read),
-      .word_index_o     (word_index),
-      .word_set_o       (word_set),
-      .word_i           (word),
-      .out_tdata_o      (tdata),
-      .out_tvalid_o     (tvalid),
-      .out_tready_i     (ready),
-      .out_tlast_o      (tlast),
-      .frame_done_o     (frame_done),
-      .frame_commit_o   (frame_commit),
-      .cnt_o            (cnt)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .drain_first_i     (start),
+      .drain_active_i    (drain_active),
+      .drain_valid_i     (drain_valid),
+      .drain_index_i     (index_i),
+      .drain_kept_i      (kept),
+      .drain_truncated_i (truncated_i),
+      .desc_valid_i      (desc_valid),
+      .desc_i            (desc_i),
+      .suppressed_i      (suppressed_i),
+      .halo_flags_i      (flags_i),
+      .halo_flags_valid_i(flags_push),
+      .word_read_o       (word_read),
+      .word_index_o      (word_index),
+      .word_set_o        (word_set),
+      .word_i            (word),
+      .out_tdata_o       (tdata),
+      .out_tvalid_o      (tvalid),
+      .out_tready_i      (ready),
+      .out_tlast_o       (tlast),
+      .frame_done_o      (frame_done),
+      .frame_commit_o    (frame_commit),
+      .cnt_o             (cnt)
   );
 
   // FRAME MODEL
@@ -226,6 +261,17 @@ module gpf_framer_formal #(
       if (decision_q) assert (cnt.frame_written == write_q && cnt.frame_dropped == !write_q);
       if (accept) assert (words_q != '0);
       assert (words_q <= WordsW'(2 * FrameWords));
+
+      // header flags from the oldest report, and the queue as reported
+      if (u_framer.decide) begin
+        assert (u_framer.buf_wdata[HaloMinusBit+:NumSides] == frame_flags_q);
+      end
+      assert (u_framer.flag_count_q == flags_count_q);
+      assert (flags_count_q <= FlagCountW'(FlagDepth));
+      for (int i = 0; i < FlagDepth; i++) begin
+        if (i < flags_count_q) assert (u_framer.flag_queue_q[i] == flags_queue_q[i]);
+      end
+      assert (u_framer.frame_flags_q == frame_flags_q);
 
       // links to the design state
       assert (u_framer.decide == decision);

@@ -2,34 +2,41 @@
 module gpf_regs_formal #(
     parameter int unsigned MaxInFlight = 6
 ) (
-    input logic                                         clk_i,
-    input logic                 [                 11:0] paddr_i,
-    input logic                                         psel_i,
-    input logic                                         penable_i,
-    input logic                                         pwrite_i,
-    input logic                 [                 31:0] pwdata_i,
-    input logic                 [                  3:0] pstrb_i,
-    input logic                 [                  2:0] pprot_i,
-    input logic                                         decide_i,
-    input logic                                         done_i,
-    input logic                                         locked_i,
-    input logic                 [     gpf_pkg::BxW-1:0] expected_bx_i,
-    input gpf_pkg::rx_cnt_t     [gpf_pkg::NumLinks-1:0] rx_cnt_i,
-    input gpf_pkg::region_cnt_t [gpf_pkg::NumLinks-1:0] region_cnt_i,
-    input gpf_pkg::event_cnt_t                          event_cnt_i,
-    input gpf_pkg::event_cnt_t                          pup_event_cnt_i
+    input logic                                          clk_i,
+    input logic                  [                 11:0] paddr_i,
+    input logic                                          psel_i,
+    input logic                                          penable_i,
+    input logic                                          pwrite_i,
+    input logic                  [                 31:0] pwdata_i,
+    input logic                  [                  3:0] pstrb_i,
+    input logic                  [                  2:0] pprot_i,
+    input logic                                          decide_i,
+    input logic                                          done_i,
+    input logic                                          locked_i,
+    input logic                  [     gpf_pkg::BxW-1:0] expected_bx_i,
+    input gpf_pkg::rx_cnt_t      [gpf_pkg::NumLinks-1:0] rx_cnt_i,
+    input gpf_pkg::region_cnt_t  [gpf_pkg::NumLinks-1:0] region_cnt_i,
+    input gpf_pkg::event_cnt_t                           event_cnt_i,
+    input gpf_pkg::event_cnt_t                           pup_event_cnt_i,
+    input gpf_pkg::halo_rx_cnt_t [gpf_pkg::NumSides-1:0] halo_rx_cnt_i,
+    input gpf_pkg::halo_cnt_t                            halo_cnt_i
 );
 
   import gpf_pkg::cfg_t;
   import gpf_pkg::cfg_default;
   import gpf_pkg::pup_cfg_t;
   import gpf_pkg::pup_cfg_default;
+  import gpf_pkg::halo_cfg_t;
+  import gpf_pkg::halo_cfg_default;
 
-  // Both settings ports, compared as one
+  // Every settings port, compared as one
   typedef struct packed {
-    cfg_t     main;
-    pup_cfg_t pup;
+    cfg_t      main;
+    pup_cfg_t  pup;
+    halo_cfg_t halo;
   } settings_t;
+
+  localparam settings_t SettingsDefault = {cfg_default(), pup_cfg_default(), halo_cfg_default()};
 
   localparam int unsigned CountW = $clog2(MaxInFlight + 1);
 
@@ -125,10 +132,11 @@ module gpf_regs_formal #(
   logic [31:0] prdata;
   cfg_t main_cfg;
   pup_cfg_t pup_cfg;
+  halo_cfg_t halo_cfg;
   settings_t cfg;
   logic commit_now;
 
-  assign cfg = {main_cfg, pup_cfg};
+  assign cfg = {main_cfg, pup_cfg, halo_cfg};
 
   gpf_regs u_regs (
       .clk_i           (clk_i),
@@ -156,7 +164,10 @@ module gpf_regs_formal #(
       .rx_cnt_i        (rx_cnt_i),
       .region_cnt_i    (region_cnt_i),
       .event_cnt_i     (event_cnt_i),
-      .pup_event_cnt_i (pup_event_cnt_i)
+      .pup_event_cnt_i (pup_event_cnt_i),
+      .halo_cfg_o      (halo_cfg),
+      .halo_rx_cnt_i   (halo_rx_cnt_i),
+      .halo_cnt_i      (halo_cnt_i)
   );
 
   // ADDRESS DECODE
@@ -176,8 +187,7 @@ module gpf_regs_formal #(
   assign write = access && pwrite_i;
 
   assign commit_word = page == 4'h0 && word == 6'h03;
-  assign shadow_word = (page == 4'h0 && word >= 6'h10 && word <= 6'h31 && word != 6'h23)
-                       || (page == 4'h1 && word <= 6'h1F);
+  assign shadow_word = (page == 4'h0 && word >= 6'h10 && word <= 6'h31) || (page == 4'h1 && word <= 6'h1F);
   assign status_read = access && !pwrite_i && page == 4'h0 && word == 6'h04;
 
   // COMMIT MODEL
@@ -211,8 +221,8 @@ module gpf_regs_formal #(
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      snap_q      <= {cfg_default(), pup_cfg_default()};
-      prev_snap_q <= {cfg_default(), pup_cfg_default()};
+      snap_q      <= SettingsDefault;
+      prev_snap_q <= SettingsDefault;
       age_q       <= 2'd2;
     end else if (commit_write) begin
       snap_q      <= cfg;
@@ -235,7 +245,7 @@ module gpf_regs_formal #(
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      active_q <= {cfg_default(), pup_cfg_default()};
+      active_q <= SettingsDefault;
     end else if (commit_now || (evt_start_q && token_start_q)) begin
       active_q <= cfg;
     end

@@ -29,6 +29,9 @@ module gpf_framer #(
     /* verilator lint_on UNUSEDSIGNAL */
     input logic               [gpf_pkg::CountW-1:0] suppressed_i,
 
+    input logic [gpf_pkg::NumSides-1:0] halo_flags_i,
+    input logic                         halo_flags_valid_i,
+
     output logic                          word_read_o,
     output logic [   gpf_pkg::IndexW-1:0] word_index_o,
     output logic [gpf_pkg::EventSetW-1:0] word_set_o,
@@ -52,6 +55,9 @@ module gpf_framer #(
   import gpf_pkg::frame_header_t;
   import gpf_pkg::frame_trailer_t;
   import gpf_pkg::event_cnt_t;
+  import gpf_pkg::NumSides;
+  import gpf_pkg::SideMinus;
+  import gpf_pkg::SidePlus;
 
   localparam int unsigned BufferWords = 2 * FrameWords;
   localparam int unsigned BufAddrW = $clog2(BufferWords);
@@ -61,6 +67,9 @@ module gpf_framer #(
   localparam int unsigned WordIndexW = $clog2(FrameWords);
   localparam int unsigned DelayW = $clog2(DecisionDelay + 1);
   localparam int unsigned OutCredits = 3;  // output register, two skid entries
+  localparam int unsigned FlagDepth = 4;  // events from a flag report to their descriptor
+  localparam int unsigned FlagIndexW = $clog2(FlagDepth);
+  localparam int unsigned FlagCountW = $clog2(FlagDepth + 1);
   localparam logic [CrcW-1:0] CrcPoly = 32'hEDB88320;
 
   `GPF_ASSERT_INIT(FrameFits, FrameWords == Slots + 2 && Slots >= 2)
@@ -156,6 +165,45 @@ module gpf_framer #(
     end
   end
 
+  // HALO FLAG QUEUE
+  // Each event reports its flags in event order long before its descriptor.
+  // The descriptor takes the oldest entry, for a written and a dropped frame.
+  logic [ FlagDepth-1:0][NumSides-1:0] flag_queue_q;
+  logic [ FlagDepth-1:0][NumSides-1:0] flag_queue_d;
+  logic [FlagCountW-1:0]               flag_count_q;
+  logic [FlagCountW-1:0]               flag_count_d;
+  logic                                flag_full;
+  logic                                flag_empty;
+  logic [  NumSides-1:0]               frame_flags_q;
+
+  assign flag_full  = flag_count_q == FlagCountW'(FlagDepth);
+  assign flag_empty = flag_count_q == '0;
+
+  always_comb begin
+    flag_queue_d = flag_queue_q;
+    flag_count_d = flag_count_q;
+    if (desc_valid_i && !flag_empty) begin
+      for (int i = 0; i < FlagDepth - 1; i++) flag_queue_d[i] = flag_queue_q[i+1];
+      flag_count_d = flag_count_d - 1'b1;
+    end
+    if (halo_flags_valid_i && flag_count_d != FlagCountW'(FlagDepth)) begin
+      flag_queue_d[FlagIndexW'(flag_count_d)] = halo_flags_i;
+      flag_count_d = flag_count_d + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_queue_q  <= '0;
+      flag_count_q  <= '0;
+      frame_flags_q <= '0;
+    end else begin
+      flag_queue_q <= flag_queue_d;
+      flag_count_q <= flag_count_d;
+      if (desc_valid_i) frame_flags_q <= flag_empty ? '0 : flag_queue_q[0];
+    end
+  end
+
   // INDEX LINE
   // Drained indices wait here, so that the word of slot s comes back from the
   // word store s + 1 cycles after the decision. Until the decision the output
@@ -203,6 +251,8 @@ module gpf_framer #(
   always_comb begin
     header             = '0;
     header.tag         = HeaderTag;
+    header.halo_plus   = frame_flags_q[SidePlus];
+    header.halo_minus  = frame_flags_q[SideMinus];
     header.dropped     = drop_pending_q;
     header.vtx_missing = desc_q.vtx_missing;
     header.flags       = desc_q.flags;
@@ -507,6 +557,8 @@ module gpf_framer #(
   `GPF_ASSERT(CreditBound, (3'(out_valid_q) + 3'(skid_count_q) + 3'(inflight_q)) <= 3'(OutCredits))
   `GPF_ASSERT(NoOverwrite, !buf_we || avail_q < BacklogW'(BufferWords))
   `GPF_ASSERT(OneFrameAtATime, !decide || !seq_q || seq_end)
+  `GPF_ASSERT(FlagQueueNoOverflow, !(halo_flags_valid_i && flag_full && !desc_valid_i))
+  `GPF_ASSERT(FlagQueueNoUnderflow, !(desc_valid_i && flag_empty))
   `GPF_ASSERT(DescHeldToDecision, !(desc_valid_i && decide_pending_q))
   `GPF_ASSERT(DrainWithinSlots,
               !drain_active_i || drain_first_i || drain_slot_q < SlotCountW'(Slots))

@@ -2,35 +2,39 @@
 module gpf_regs
   import gpf_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
     // APB4 slave
-    input  logic        [        11:0] paddr_i,
-    input  logic                       psel_i,
-    input  logic                       penable_i,
-    input  logic                       pwrite_i,
-    input  logic        [        31:0] pwdata_i,
-    input  logic        [         3:0] pstrb_i,
-    input  logic        [         2:0] pprot_i,
-    output logic                       pready_o,
-    output logic        [        31:0] prdata_o,
-    output logic                       pslverr_o,
+    input  logic         [        11:0] paddr_i,
+    input  logic                        psel_i,
+    input  logic                        penable_i,
+    input  logic                        pwrite_i,
+    input  logic         [        31:0] pwdata_i,
+    input  logic         [         3:0] pstrb_i,
+    input  logic         [         2:0] pprot_i,
+    output logic                        pready_o,
+    output logic         [        31:0] prdata_o,
+    output logic                        pslverr_o,
     // configuration and commit
-    output cfg_t                       cfg_o,
-    output pup_cfg_t                   pup_cfg_o,
-    output logic                       commit_pending_o,
-    input  logic                       commit_take_i,
-    output logic                       commit_now_o,
-    input  logic                       evt_start_i,
-    input  logic                       frame_done_i,
-    input  logic                       frame_commit_i,
+    output cfg_t                        cfg_o,
+    output pup_cfg_t                    pup_cfg_o,
+    output logic                        commit_pending_o,
+    input  logic                        commit_take_i,
+    output logic                        commit_now_o,
+    input  logic                        evt_start_i,
+    input  logic                        frame_done_i,
+    input  logic                        frame_commit_i,
     // status and counter increments
-    input  logic                       locked_i,
-    input  logic        [     BxW-1:0] expected_bx_i,
-    input  rx_cnt_t     [NumLinks-1:0] rx_cnt_i,
-    input  region_cnt_t [NumLinks-1:0] region_cnt_i,
-    input  event_cnt_t                 event_cnt_i,
-    input  event_cnt_t                 pup_event_cnt_i
+    input  logic                        locked_i,
+    input  logic         [     BxW-1:0] expected_bx_i,
+    input  rx_cnt_t      [NumLinks-1:0] rx_cnt_i,
+    input  region_cnt_t  [NumLinks-1:0] region_cnt_i,
+    input  event_cnt_t                  event_cnt_i,
+    input  event_cnt_t                  pup_event_cnt_i,
+    // halo exchange
+    output halo_cfg_t                   halo_cfg_o,
+    input  halo_rx_cnt_t [NumSides-1:0] halo_rx_cnt_i,
+    input  halo_cnt_t                   halo_cnt_i
 );
 
   `include "gpf_assert.svh"
@@ -38,7 +42,7 @@ module gpf_regs
   localparam int unsigned CounterW = 32;
   localparam int unsigned InFlightW = 4;
   localparam logic [31:0] IdValue = 32'h4750_4643;
-  localparam logic [31:0] VersionValue = 32'h0001_0100;
+  localparam logic [31:0] VersionValue = 32'h0001_0200;
 
   // ADDRESS MAP
   // Pages are paddr_i[11:8], words within a page are paddr_i[7:2].
@@ -57,11 +61,7 @@ module gpf_regs
   localparam logic [5:0] WordRegionCore = 6'h11;
   localparam logic [5:0] WordRegionHalo = 6'h12;
   localparam logic [5:0] WordSuppress = 6'h13;
-  localparam logic [5:0] WordThrHadron = 6'h14;
-  localparam logic [5:0] WordThrElectron = 6'h15;
-  localparam logic [5:0] WordThrMuon = 6'h16;
-  localparam logic [5:0] WordThrNeutral = 6'h17;
-  localparam logic [5:0] WordThrPhoton = 6'h18;
+  localparam logic [5:0] WordThrHadron = 6'h14;  // THR_* in class order to 0x18
   localparam logic [5:0] WordBandEdge01 = 6'h19;
   localparam logic [5:0] WordBandEdge2 = 6'h1A;
   localparam logic [5:0] WordDzCut01 = 6'h1B;
@@ -72,12 +72,11 @@ module gpf_regs
   localparam logic [5:0] WordEleTag = 6'h20;
   localparam logic [5:0] WordResK = 6'h21;
   localparam logic [5:0] WordPuppiR2 = 6'h22;
+  localparam logic [5:0] WordHaloCtrl = 6'h23;
   localparam logic [5:0] WordPupSuppress = 6'h2C;
-  localparam logic [5:0] WordPupThrHadron = 6'h2D;
-  localparam logic [5:0] WordPupThrElectron = 6'h2E;
-  localparam logic [5:0] WordPupThrMuon = 6'h2F;
-  localparam logic [5:0] WordPupThrNeutral = 6'h30;
-  localparam logic [5:0] WordPupThrPhoton = 6'h31;
+  localparam logic [5:0] WordPupThrHadron = 6'h2D;  // PUP_THR_* in class order to 0x31
+  localparam logic [5:0] WordShadowFirst = WordRegionCenter;
+  localparam logic [5:0] WordShadowLast = 6'h31;
   localparam logic [3:0] GroupMedian = 4'h9;  // words 0x24 to 0x27
   localparam logic [3:0] GroupRms = 4'hA;  // words 0x28 to 0x2B
   localparam logic [1:0] BlockHadRes = 2'd0;
@@ -112,6 +111,16 @@ module gpf_regs
   localparam int unsigned CntPupCandTruncated = 13;
   localparam int unsigned CntPupCandSuppressed = 14;
 
+  localparam logic [5:0] WordHaloFirst = 6'h10;  // 0x340
+  localparam int unsigned NumHaloCounters = 8;
+  localparam int unsigned HaloIncW = HaloStoredW;
+  localparam int unsigned CntMinusFlagged = 0;  // the plus side follows at + SideStride
+  localparam int unsigned CntMinusStored = 1;
+  localparam int unsigned CntMinusDiscarded = 2;
+  localparam int unsigned SideStride = 3;
+  localparam int unsigned CntHaloSent = 6;
+  localparam int unsigned CntHaloLate = 7;
+
   function automatic logic [31:0] merge_bytes(logic [31:0] old_word, logic [31:0] data,
                                               logic [3:0] strobe);
     logic [31:0] merged;
@@ -128,6 +137,17 @@ module gpf_regs
 
   logic pready_q;
   logic access;
+  logic control_word;
+  logic thr_word;
+  logic pup_thr_word;
+  logic [5:0] thr_offset;
+  logic [5:0] pup_thr_offset;
+  logic [2:0] thr_class;
+  logic [2:0] pup_thr_class;
+  logic link_counter;
+  logic event_counter;
+  logic halo_counter;
+  logic [5:0] halo_offset;
   logic mapped;
   logic read_only;
   logic guarded;  // refused while COMMIT_BUSY
@@ -147,6 +167,9 @@ module gpf_regs
   pup_cfg_t pup_cfg_d;
   pup_cfg_t pup_cfg_q;
   pup_cfg_t pup_cfg_written;
+  halo_cfg_t halo_cfg_d;
+  halo_cfg_t halo_cfg_q;
+  halo_cfg_t halo_cfg_written;
 
   logic pending_d;
   logic pending_q;
@@ -162,6 +185,8 @@ module gpf_regs
   logic [NumLinks-1:0][NumLinkCounters-1:0][CounterW-1:0] link_count;
   logic [NumEventCounters-1:0][CountW-1:0] event_inc;
   logic [NumEventCounters-1:0][CounterW-1:0] event_count;
+  logic [NumHaloCounters-1:0][HaloIncW-1:0] halo_inc;
+  logic [NumHaloCounters-1:0][CounterW-1:0] halo_count;
 
   logic unused_apb;
   logic unused_pup_cnt;
@@ -201,263 +226,162 @@ module gpf_regs
   assign pslverr_o = access & error;
   assign prdata_o = (access && !pwrite_i) ? read_data : '0;
 
-  // DECODE, READ AND SHADOW MERGE
-  // The merged word takes the current register value on the bytes without a
-  // strobe, so each branch loads its fields from it for a possible write.
-  always_comb begin
-    mapped = 1'b0;
-    read_only = 1'b0;
-    guarded = 1'b0;
-    shadow = 1'b0;
-    read_data = '0;
-    merged = '0;
-    cfg_written = cfg_q;
-    pup_cfg_written = pup_cfg_q;
+  // DECODE
+  assign control_word = (page == PageControl) && (word <= WordExpectedBx);
+  assign thr_offset = word - WordThrHadron;
+  assign pup_thr_offset = word - WordPupThrHadron;
+  assign thr_class = 3'(thr_offset);
+  assign pup_thr_class = 3'(pup_thr_offset);
+  assign thr_word = (word >= WordThrHadron) && (32'(thr_offset) < NumClasses);
+  assign pup_thr_word = (word >= WordPupThrHadron) && (32'(pup_thr_offset) < NumClasses);
+  assign shadow = ((page == PageControl) && (word >= WordShadowFirst) && (word <= WordShadowLast))
+                  || ((page == PageResolution) && (block == BlockHadRes || block == BlockEmRes));
+  assign link_counter = (page == PageLink) && (32'(entry) < NumLinkCounters);
+  assign event_counter = (page == PageEvent) && (32'(word) < NumEventCounters);
+  assign halo_offset = word - WordHaloFirst;
+  assign halo_counter = (page == PageEvent) && (word >= WordHaloFirst)
+                        && (32'(halo_offset) < NumHaloCounters);
+  assign mapped = control_word | shadow | link_counter | event_counter | halo_counter;
+  assign read_only = (control_word && !ctrl_select && !commit_select) | link_counter | event_counter
+                     | halo_counter;
+  assign guarded = shadow | commit_select;
 
+  // READ
+  always_comb begin
+    read_data = '0;
     unique case (page)
       PageControl: begin
-        mapped  = 1'b1;
-        guarded = 1'b1;
-        shadow  = 1'b1;
         unique case (word)
-          WordId: begin
-            guarded = 1'b0;
-            shadow = 1'b0;
-            read_only = 1'b1;
-            read_data = IdValue;
-          end
-          WordVersion: begin
-            guarded = 1'b0;
-            shadow = 1'b0;
-            read_only = 1'b1;
-            read_data = VersionValue;
-          end
-          WordCtrl: begin
-            guarded = 1'b0;
-            shadow  = 1'b0;
-          end
-          WordCommit: begin
-            shadow = 1'b0;
-          end
-          WordStatus: begin
-            guarded = 1'b0;
-            shadow = 1'b0;
-            read_only = 1'b1;
-            read_data = {29'd0, pending_q, busy_q, locked_i};
-          end
-          WordExpectedBx: begin
-            guarded = 1'b0;
-            shadow = 1'b0;
-            read_only = 1'b1;
-            read_data = 32'(expected_bx_i);
-          end
-          WordRegionCenter: begin
-            read_data = {5'd0, cfg_q.center_phi, 4'd0, cfg_q.center_eta};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.center_eta = merged[11:0];
-            cfg_written.center_phi = merged[26:16];
-          end
-          WordRegionCore: begin
-            read_data = {7'd0, cfg_q.core_phi_half, 7'd0, cfg_q.core_eta_half};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.core_eta_half = merged[8:0];
-            cfg_written.core_phi_half = merged[24:16];
-          end
-          WordRegionHalo: begin
-            read_data = {7'd0, cfg_q.halo_phi, 7'd0, cfg_q.halo_eta};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.halo_eta = merged[8:0];
-            cfg_written.halo_phi = merged[24:16];
-          end
-          WordSuppress: begin
-            read_data = {7'd0, cfg_q.weight_threshold, 15'd0, cfg_q.chs_enable};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.chs_enable = merged[0];
-            cfg_written.weight_threshold = merged[24:16];
-          end
-          WordThrHadron: begin
-            read_data = {18'd0, cfg_q.pt_threshold[ClassHadron]};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.pt_threshold[ClassHadron] = merged[13:0];
-          end
-          WordThrElectron: begin
-            read_data = {18'd0, cfg_q.pt_threshold[ClassElectron]};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.pt_threshold[ClassElectron] = merged[13:0];
-          end
-          WordThrMuon: begin
-            read_data = {18'd0, cfg_q.pt_threshold[ClassMuon]};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.pt_threshold[ClassMuon] = merged[13:0];
-          end
-          WordThrNeutral: begin
-            read_data = {18'd0, cfg_q.pt_threshold[ClassNeutral]};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.pt_threshold[ClassNeutral] = merged[13:0];
-          end
-          WordThrPhoton: begin
-            read_data = {18'd0, cfg_q.pt_threshold[ClassPhoton]};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.pt_threshold[ClassPhoton] = merged[13:0];
-          end
-          WordBandEdge01: begin
-            read_data = {5'd0, cfg_q.band_edge[1], 5'd0, cfg_q.band_edge[0]};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.band_edge[0] = merged[10:0];
-            cfg_written.band_edge[1] = merged[26:16];
-          end
-          WordBandEdge2: begin
-            read_data = {21'd0, cfg_q.band_edge[2]};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.band_edge[2] = merged[10:0];
-          end
-          WordDzCut01: begin
-            read_data = {6'd0, cfg_q.dz_cut[1], 6'd0, cfg_q.dz_cut[0]};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.dz_cut[0] = merged[9:0];
-            cfg_written.dz_cut[1] = merged[25:16];
-          end
-          WordDzCut23: begin
-            read_data = {6'd0, cfg_q.dz_cut[3], 6'd0, cfg_q.dz_cut[2]};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.dz_cut[2] = merged[9:0];
-            cfg_written.dz_cut[3] = merged[25:16];
-          end
-          WordHadDr2: begin
-            read_data = {16'd0, cfg_q.had_dr2_max};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.had_dr2_max = merged[15:0];
-          end
-          WordEmDr2: begin
-            read_data = {16'd0, cfg_q.em_dr2_max};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.em_dr2_max = merged[15:0];
-          end
-          WordMuDr2: begin
-            read_data = {16'd0, cfg_q.mu_dr2_max};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.mu_dr2_max = merged[15:0];
-          end
-          WordEleTag: begin
-            read_data = {16'd0, cfg_q.ele_ep_tolerance, 4'd0, cfg_q.ele_quality_min};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.ele_quality_min = merged[3:0];
-            cfg_written.ele_ep_tolerance = merged[15:8];
-          end
-          WordResK: begin
-            read_data = {24'd0, cfg_q.res_k};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.res_k = merged[7:0];
-          end
-          WordPuppiR2: begin
-            read_data = {cfg_q.r0_sq, cfg_q.rmin_sq};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            cfg_written.rmin_sq = merged[15:0];
-            cfg_written.r0_sq = merged[31:16];
-          end
-          WordPupSuppress: begin
-            read_data = {7'd0, pup_cfg_q.weight_threshold, 16'd0};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            pup_cfg_written.weight_threshold = merged[24:16];
-          end
-          WordPupThrHadron: begin
-            read_data = {18'd0, pup_cfg_q.pt_threshold[ClassHadron]};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            pup_cfg_written.pt_threshold[ClassHadron] = merged[13:0];
-          end
-          WordPupThrElectron: begin
-            read_data = {18'd0, pup_cfg_q.pt_threshold[ClassElectron]};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            pup_cfg_written.pt_threshold[ClassElectron] = merged[13:0];
-          end
-          WordPupThrMuon: begin
-            read_data = {18'd0, pup_cfg_q.pt_threshold[ClassMuon]};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            pup_cfg_written.pt_threshold[ClassMuon] = merged[13:0];
-          end
-          WordPupThrNeutral: begin
-            read_data = {18'd0, pup_cfg_q.pt_threshold[ClassNeutral]};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            pup_cfg_written.pt_threshold[ClassNeutral] = merged[13:0];
-          end
-          WordPupThrPhoton: begin
-            read_data = {18'd0, pup_cfg_q.pt_threshold[ClassPhoton]};
-            merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-            pup_cfg_written.pt_threshold[ClassPhoton] = merged[13:0];
-          end
+          WordId: read_data = IdValue;
+          WordVersion: read_data = VersionValue;
+          WordStatus: read_data = {29'd0, pending_q, busy_q, locked_i};
+          WordExpectedBx: read_data = 32'(expected_bx_i);
+          WordRegionCenter: read_data = {5'd0, cfg_q.center_phi, 4'd0, cfg_q.center_eta};
+          WordRegionCore: read_data = {7'd0, cfg_q.core_phi_half, 7'd0, cfg_q.core_eta_half};
+          WordRegionHalo: read_data = {7'd0, cfg_q.halo_phi, 7'd0, cfg_q.halo_eta};
+          WordSuppress: read_data = {7'd0, cfg_q.weight_threshold, 15'd0, cfg_q.chs_enable};
+          WordBandEdge01: read_data = {5'd0, cfg_q.band_edge[1], 5'd0, cfg_q.band_edge[0]};
+          WordBandEdge2: read_data = {21'd0, cfg_q.band_edge[2]};
+          WordDzCut01: read_data = {6'd0, cfg_q.dz_cut[1], 6'd0, cfg_q.dz_cut[0]};
+          WordDzCut23: read_data = {6'd0, cfg_q.dz_cut[3], 6'd0, cfg_q.dz_cut[2]};
+          WordHadDr2: read_data = {16'd0, cfg_q.had_dr2_max};
+          WordEmDr2: read_data = {16'd0, cfg_q.em_dr2_max};
+          WordMuDr2: read_data = {16'd0, cfg_q.mu_dr2_max};
+          WordEleTag: read_data = {16'd0, cfg_q.ele_ep_tolerance, 4'd0, cfg_q.ele_quality_min};
+          WordResK: read_data = {24'd0, cfg_q.res_k};
+          WordPuppiR2: read_data = {cfg_q.r0_sq, cfg_q.rmin_sq};
+          WordHaloCtrl: read_data = {29'd0, halo_cfg_q};
+          WordPupSuppress: read_data = {7'd0, pup_cfg_q.weight_threshold, 16'd0};
           default: begin
-            if (word[5:2] == GroupMedian) begin
-              read_data = {16'd0, cfg_q.median[word[1:0]]};
-              merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-              cfg_written.median[word[1:0]] = merged[15:0];
-            end else if (word[5:2] == GroupRms) begin
-              read_data = {16'd0, cfg_q.rms[word[1:0]]};
-              merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-              cfg_written.rms[word[1:0]] = merged[15:0];
-            end else begin
-              mapped  = 1'b0;
-              guarded = 1'b0;
-              shadow  = 1'b0;
-            end
+            if (thr_word) read_data = {18'd0, cfg_q.pt_threshold[thr_class]};
+            else if (pup_thr_word) read_data = {18'd0, pup_cfg_q.pt_threshold[pup_thr_class]};
+            else if (word[5:2] == GroupMedian) read_data = {16'd0, cfg_q.median[word[1:0]]};
+            else if (word[5:2] == GroupRms) read_data = {16'd0, cfg_q.rms[word[1:0]]};
           end
         endcase
       end
-
       PageResolution: begin
-        if (block == BlockHadRes) begin
-          mapped = 1'b1;
-          guarded = 1'b1;
-          shadow = 1'b1;
-          read_data = {16'd0, cfg_q.had_res[entry]};
-          merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-          cfg_written.had_res[entry] = merged[15:0];
-        end else if (block == BlockEmRes) begin
-          mapped = 1'b1;
-          guarded = 1'b1;
-          shadow = 1'b1;
-          read_data = {16'd0, cfg_q.em_res[entry]};
-          merged = merge_bytes(read_data, pwdata_i, pstrb_i);
-          cfg_written.em_res[entry] = merged[15:0];
-        end
+        if (block == BlockHadRes) read_data = {16'd0, cfg_q.had_res[entry]};
+        else if (block == BlockEmRes) read_data = {16'd0, cfg_q.em_res[entry]};
       end
-
       PageLink: begin
-        if (32'(entry) < NumLinkCounters) begin
-          mapped = 1'b1;
-          read_only = 1'b1;
-          read_data = link_count[block][entry];
-        end
+        if (link_counter) read_data = link_count[block][entry];
       end
-
       PageEvent: begin
-        if (32'(word) < NumEventCounters) begin
-          mapped = 1'b1;
-          read_only = 1'b1;
-          read_data = event_count[word];
-        end
+        if (event_counter) read_data = event_count[word];
+        else if (halo_counter) read_data = halo_count[halo_offset[2:0]];
       end
-
       default: begin
       end
     endcase
   end
 
+  // SHADOW MERGE
+  // Bytes without a strobe keep the current register value.
+  assign merged = merge_bytes(read_data, pwdata_i, pstrb_i);
+
+  always_comb begin
+    cfg_written = cfg_q;
+    pup_cfg_written = pup_cfg_q;
+    halo_cfg_written = halo_cfg_q;
+    if (page == PageResolution) begin
+      if (block == BlockHadRes) cfg_written.had_res[entry] = merged[15:0];
+      else cfg_written.em_res[entry] = merged[15:0];
+    end else begin
+      unique case (word)
+        WordRegionCenter: begin
+          cfg_written.center_eta = merged[11:0];
+          cfg_written.center_phi = merged[26:16];
+        end
+        WordRegionCore: begin
+          cfg_written.core_eta_half = merged[8:0];
+          cfg_written.core_phi_half = merged[24:16];
+        end
+        WordRegionHalo: begin
+          cfg_written.halo_eta = merged[8:0];
+          cfg_written.halo_phi = merged[24:16];
+        end
+        WordSuppress: begin
+          cfg_written.chs_enable = merged[0];
+          cfg_written.weight_threshold = merged[24:16];
+        end
+        WordBandEdge01: begin
+          cfg_written.band_edge[0] = merged[10:0];
+          cfg_written.band_edge[1] = merged[26:16];
+        end
+        WordBandEdge2: cfg_written.band_edge[2] = merged[10:0];
+        WordDzCut01: begin
+          cfg_written.dz_cut[0] = merged[9:0];
+          cfg_written.dz_cut[1] = merged[25:16];
+        end
+        WordDzCut23: begin
+          cfg_written.dz_cut[2] = merged[9:0];
+          cfg_written.dz_cut[3] = merged[25:16];
+        end
+        WordHadDr2: cfg_written.had_dr2_max = merged[15:0];
+        WordEmDr2: cfg_written.em_dr2_max = merged[15:0];
+        WordMuDr2: cfg_written.mu_dr2_max = merged[15:0];
+        WordEleTag: begin
+          cfg_written.ele_quality_min  = merged[3:0];
+          cfg_written.ele_ep_tolerance = merged[15:8];
+        end
+        WordResK: cfg_written.res_k = merged[7:0];
+        WordPuppiR2: begin
+          cfg_written.rmin_sq = merged[15:0];
+          cfg_written.r0_sq   = merged[31:16];
+        end
+        WordHaloCtrl: halo_cfg_written = merged[2:0];
+        WordPupSuppress: pup_cfg_written.weight_threshold = merged[24:16];
+        default: begin
+          if (thr_word) cfg_written.pt_threshold[thr_class] = merged[13:0];
+          else if (pup_thr_word) pup_cfg_written.pt_threshold[pup_thr_class] = merged[13:0];
+          else if (word[5:2] == GroupMedian) cfg_written.median[word[1:0]] = merged[15:0];
+          else if (word[5:2] == GroupRms) cfg_written.rms[word[1:0]] = merged[15:0];
+        end
+      endcase
+    end
+  end
+
   // SHADOW
   assign cfg_d = (write_ok && shadow) ? cfg_written : cfg_q;
   assign pup_cfg_d = (write_ok && shadow) ? pup_cfg_written : pup_cfg_q;
+  assign halo_cfg_d = (write_ok && shadow) ? halo_cfg_written : halo_cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= cfg_default();
       pup_cfg_q <= pup_cfg_default();
+      halo_cfg_q <= halo_cfg_default();
     end else begin
       cfg_q <= cfg_d;
       pup_cfg_q <= pup_cfg_d;
+      halo_cfg_q <= halo_cfg_d;
     end
   end
 
   assign cfg_o = cfg_q;
   assign pup_cfg_o = pup_cfg_q;
+  assign halo_cfg_o = halo_cfg_q;
 
   // COMMIT TOKEN
   // An event that starts in the decision cycle is counted as in flight, so
@@ -566,6 +490,32 @@ module gpf_regs
     );
   end
 
+  // A side's discarded objects are the receive unit's and those the stores lost.
+  for (genvar side = 0; side < NumSides; side++) begin : gen_side
+    localparam int unsigned Base = side * SideStride;
+
+    assign halo_inc[Base+CntMinusFlagged] = HaloIncW'(halo_rx_cnt_i[side].flagged);
+    assign halo_inc[Base+CntMinusStored] = HaloIncW'(halo_cnt_i.stored[side]);
+    assign halo_inc[Base+CntMinusDiscarded] = HaloIncW'(halo_rx_cnt_i[side].discarded)
+                                              + HaloIncW'(halo_cnt_i.lost[side]);
+  end
+
+  assign halo_inc[CntHaloSent] = HaloIncW'(halo_cnt_i.sent);
+  assign halo_inc[CntHaloLate] = HaloIncW'(halo_cnt_i.late);
+
+  for (genvar c = 0; c < NumHaloCounters; c++) begin : gen_halo
+    gpf_counter #(
+        .Width(CounterW),
+        .IncW (HaloIncW)
+    ) u_counter (
+        .clk_i,
+        .rst_ni,
+        .clear_i(counter_clear),
+        .inc_i  (halo_inc[c]),
+        .count_o(halo_count[c])
+    );
+  end
+
   // ASSERTIONS
   `GPF_ASSERT(ApbEnableNeedsSelect, !penable_i || psel_i)
   `GPF_ASSERT(ApbAccessAfterSetup, !(psel_i && penable_i) || ($past(psel_i) && (!$past(penable_i)
@@ -583,6 +533,8 @@ module gpf_regs
   `GPF_ASSERT(ShadowOnlyByWrite, $past(write_ok && shadow) || cfg_q == $past(cfg_q))
   `GPF_ASSERT(PupShadowHeldWhileBusy, !$past(busy_q) || pup_cfg_q == $past(pup_cfg_q))
   `GPF_ASSERT(PupShadowOnlyByWrite, $past(write_ok && shadow) || pup_cfg_q == $past(pup_cfg_q))
+  `GPF_ASSERT(HaloShadowHeldWhileBusy, !$past(busy_q) || halo_cfg_q == $past(halo_cfg_q))
+  `GPF_ASSERT(HaloShadowOnlyByWrite, $past(write_ok && shadow) || halo_cfg_q == $past(halo_cfg_q))
   `GPF_ASSERT(PendingImpliesBusy, !pending_q || busy_q)
   `GPF_ASSERT(CommitSetsBusy, !$past(commit_write) || (pending_q && busy_q))
   `GPF_ASSERT(PendingHeld, !$past(pending_q) || pending_q || $past(commit_take_i) || commit_now_o)

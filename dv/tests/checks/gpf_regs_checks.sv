@@ -2,21 +2,22 @@
 module gpf_regs_checks
   import gpf_pkg::*;
 (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic [11:0] paddr_i,
-    input logic        psel_i,
-    input logic        penable_i,
-    input logic        pwrite_i,
-    input logic [31:0] pwdata_i,
-    input logic [ 3:0] pstrb_i,
-    input logic        pready_o,
-    input cfg_t        cfg_o,
-    input logic        commit_take_i,
-    input logic        commit_now_o,
-    input logic        evt_start_i,
-    input logic        frame_done_i,
-    input logic        frame_commit_i
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic      [11:0] paddr_i,
+    input logic             psel_i,
+    input logic             penable_i,
+    input logic             pwrite_i,
+    input logic      [31:0] pwdata_i,
+    input logic      [ 3:0] pstrb_i,
+    input logic             pready_o,
+    input cfg_t             cfg_o,
+    input halo_cfg_t        halo_cfg_o,
+    input logic             commit_take_i,
+    input logic             commit_now_o,
+    input logic             evt_start_i,
+    input logic             frame_done_i,
+    input logic             frame_commit_i
 );
 
   `include "gpf_assert.svh"
@@ -24,6 +25,16 @@ module gpf_regs_checks
   localparam logic [9:0] CommitWord = 10'h003;  // COMMIT at 0x00C
   localparam int unsigned InFlightW = 4;
   localparam logic [1:0] AgeSettled = 2'd2;
+
+  // Both shadows that the units load with the token
+  typedef struct packed {
+    cfg_t      main;
+    halo_cfg_t halo;
+  } settings_t;
+
+  settings_t shadow;
+
+  assign shadow = {cfg_o, halo_cfg_o};
 
   logic unused_bits;
 
@@ -62,17 +73,17 @@ module gpf_regs_checks
   // CONTENT AT THE COMMIT WRITES
   // The latest and the one before it, with the age of the latest in cycles up
   // to AgeSettled.
-  cfg_t       committed_q;
-  cfg_t       previous_q;
+  settings_t committed_q;
+  settings_t previous_q;
   logic [1:0] age_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      committed_q <= cfg_default();
-      previous_q  <= cfg_default();
+      committed_q <= {cfg_default(), halo_cfg_default()};
+      previous_q  <= {cfg_default(), halo_cfg_default()};
       age_q       <= AgeSettled;
     end else if (commit_write) begin
-      committed_q <= cfg_o;
+      committed_q <= shadow;
       previous_q  <= committed_q;
       age_q       <= 2'd1;
     end else if (age_q != AgeSettled) begin
@@ -83,28 +94,28 @@ module gpf_regs_checks
   // ACTIVE COPY
   // Loaded as every unit loads its own, at the start of the event after a
   // take and on commit_now_o.
-  logic token_q;
-  logic token_start;
-  cfg_t active_q;
-  cfg_t event_cfg;
-  cfg_t expected_cfg;
+  logic      token_q;
+  logic      token_start;
+  settings_t active_q;
+  settings_t event_cfg;
+  settings_t expected_cfg;
 
   assign token_start  = evt_start_i && token_q;
-  assign event_cfg    = token_start ? cfg_o : active_q;
+  assign event_cfg    = token_start ? shadow : active_q;
   assign expected_cfg = age_q == AgeSettled ? committed_q : previous_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       token_q  <= 1'b0;
-      active_q <= cfg_default();
+      active_q <= {cfg_default(), halo_cfg_default()};
     end else begin
       token_q <= commit_take_i || (token_q && !evt_start_i);
-      if (commit_now_o || token_start) active_q <= cfg_o;
+      if (commit_now_o || token_start) active_q <= shadow;
     end
   end
 
   // ASSERTIONS
-  `GPF_ASSERT(ShadowAtCommit, !(busy_q || now_q || commit_now_o) || cfg_o == committed_q, clk_i,
+  `GPF_ASSERT(ShadowAtCommit, !(busy_q || now_q || commit_now_o) || shadow == committed_q, clk_i,
               check_rst_n)
   `GPF_ASSERT(EventConfigAtStart, !evt_start_i || event_cfg == expected_cfg, clk_i, check_rst_n)
 

@@ -2,32 +2,35 @@
 module tb_regs
   import gpf_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic        [        11:0] paddr_i,
-    input  logic                       psel_i,
-    input  logic                       penable_i,
-    input  logic                       pwrite_i,
-    input  logic        [        31:0] pwdata_i,
-    input  logic        [         3:0] pstrb_i,
-    input  logic        [         2:0] pprot_i,
-    output logic                       pready_o,
-    output logic        [        31:0] prdata_o,
-    output logic                       pslverr_o,
-    output cfg_t                       cfg_o,
-    output pup_cfg_t                   pup_cfg_o,
-    output logic                       commit_pending_o,
-    input  logic                       commit_take_i,
-    output logic                       commit_now_o,
-    input  logic                       evt_start_i,
-    input  logic                       frame_done_i,
-    input  logic                       frame_commit_i,
-    input  logic                       locked_i,
-    input  logic        [     BxW-1:0] expected_bx_i,
-    input  rx_cnt_t     [NumLinks-1:0] rx_cnt_i,
-    input  region_cnt_t [NumLinks-1:0] region_cnt_i,
-    input  event_cnt_t                 event_cnt_i,
-    input  event_cnt_t                 pup_event_cnt_i
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic         [        11:0] paddr_i,
+    input  logic                        psel_i,
+    input  logic                        penable_i,
+    input  logic                        pwrite_i,
+    input  logic         [        31:0] pwdata_i,
+    input  logic         [         3:0] pstrb_i,
+    input  logic         [         2:0] pprot_i,
+    output logic                        pready_o,
+    output logic         [        31:0] prdata_o,
+    output logic                        pslverr_o,
+    output cfg_t                        cfg_o,
+    output pup_cfg_t                    pup_cfg_o,
+    output logic                        commit_pending_o,
+    input  logic                        commit_take_i,
+    output logic                        commit_now_o,
+    input  logic                        evt_start_i,
+    input  logic                        frame_done_i,
+    input  logic                        frame_commit_i,
+    input  logic                        locked_i,
+    input  logic         [     BxW-1:0] expected_bx_i,
+    input  rx_cnt_t      [NumLinks-1:0] rx_cnt_i,
+    input  region_cnt_t  [NumLinks-1:0] region_cnt_i,
+    input  event_cnt_t                  event_cnt_i,
+    input  event_cnt_t                  pup_event_cnt_i,
+    output halo_cfg_t                   halo_cfg_o,
+    input  halo_rx_cnt_t [NumSides-1:0] halo_rx_cnt_i,
+    input  halo_cnt_t                   halo_cnt_i
 );
 
   // With random initial state the first evaluation can show a clock edge
@@ -65,7 +68,10 @@ module tb_regs
       .rx_cnt_i,
       .region_cnt_i,
       .event_cnt_i,
-      .pup_event_cnt_i
+      .pup_event_cnt_i,
+      .halo_cfg_o,
+      .halo_rx_cnt_i,
+      .halo_cnt_i
   );
 
 endmodule

@@ -11,6 +11,7 @@ from common.runner import run_cocotb, start_clock, watchdog
 
 # Schedule of doc/microarchitecture.rst, in event cycles
 CADENCE = 48
+FLAG_CYCLE = 50
 DESC_CYCLE = 219
 SORTER_DRAIN_CYCLE = 222
 DECISION_CYCLE = 251
@@ -21,6 +22,7 @@ FRAME_WORDS = 48
 SLOTS = 46
 BUFFER_WORDS = 96
 NUM_INDEX = 72
+FLAG_DEPTH = 4
 
 # Header and trailer tags of the main frame and of the PUPPI frame
 TAGS = {"main": (0xA5, 0x5A), "puppi": (0xC3, 0x3C)}
@@ -59,6 +61,9 @@ class EventData:
         # Idle drain slots carry indices of no candidate of the event, which must not be read
         unused = sorted(set(range(1 << 7)) - set(self.indices))
         self.junk = [rng.choice(unused) for _ in range(SLOTS - self.kept)]
+        # Halo flags, minus in bit 0 and plus in bit 1, and their report cycle, set by the bench
+        self.halo = 0
+        self.flag_cycle = FLAG_CYCLE
 
     def desc_value(self):
         flags = sum(f << (5 * n) for n, f in enumerate(self.flags))
@@ -81,6 +86,7 @@ class EventData:
             | (flags << 32)
             | (self.vtx_missing << 52)
             | (dropped << 53)
+            | (self.halo << 54)
             | (HEADER_TAG << 56)
         )
         words = [header] + self.words + [0] * (SLOTS - self.kept)
@@ -95,7 +101,8 @@ class Bench:
     def __init__(self, dut):
         self.dut = dut
         self.sink = AxiStreamSink(LaneBus.from_prefix(dut, "out"), dut.clk_i, dut.rst_ni, reset_active_level=False)
-        self.junk = random.Random(3)  # suppressed_i outside the descriptor cycle
+        self.junk = random.Random(3)  # suppressed_i and halo_flags_i outside their cycles
+        self.flag_rng = random.Random(7)
 
     async def reset(self):
         dut = self.dut
@@ -110,16 +117,20 @@ class Bench:
         dut.desc_valid_i.value = 0
         dut.desc_i.value = 0
         dut.suppressed_i.value = 0
+        dut.halo_flags_i.value = 0
+        dut.halo_flags_valid_i.value = 0
         await ClockCycles(dut.clk_i, 3)
         await FallingEdge(dut.clk_i)
         assert int(dut.out_tvalid_o.value) == 0, "tvalid high in reset"
         dut.rst_ni.value = 1
         self.sink.clear()
 
-    async def run(self, events, pause=None, pause_start=None, check_latency=False):
+    async def run(self, events, pause=None, pause_start=None, check_latency=False, flag_cycles=None):
         """Drive events 48 cycles apart and check frames, decisions and counters against the model.
 
-        Returns the buffer level W seen by the model at each decision.
+        Every event reports random halo flags in event cycle FLAG_CYCLE, or at
+        a cycle drawn from flag_cycles. Returns the buffer level W seen by the
+        model at each decision.
         """
         dut = self.dut
         await self.reset()
@@ -129,6 +140,12 @@ class Bench:
         base = [10 - DESC_CYCLE + CADENCE * k for k in range(len(events))]
         for k, event in enumerate(events):
             event.set = k % 3
+            event.halo = self.flag_rng.randrange(4)
+            if flag_cycles is not None:
+                event.flag_cycle = self.flag_rng.choice(flag_cycles)
+            # Reports that fall before the run come in its first cycles, in event order
+            event.report = max(base[k] + event.flag_cycle, k)
+        queue_peak = 0
 
         # Word store model: (set, index) to word, one event per set
         store = {}
@@ -216,7 +233,12 @@ class Bench:
             desc_valid = 0
             drain = None
             dut.suppressed_i.value = self.junk.getrandbits(7)
+            dut.halo_flags_i.value = self.junk.getrandbits(2)
+            flag_valid = 0
             for k, event in enumerate(events):
+                if cycle == event.report:
+                    flag_valid = 1
+                    dut.halo_flags_i.value = event.halo
                 if cycle == base[k] + DESC_CYCLE:
                     desc_valid = 1
                     dut.desc_i.value = event.desc_value()
@@ -229,6 +251,10 @@ class Bench:
                 if 0 <= slot < SLOTS:
                     drain = (event, slot)
             dut.desc_valid_i.value = desc_valid
+            dut.halo_flags_valid_i.value = flag_valid
+            reported = sum(1 for event in events if event.report <= cycle)
+            framed = sum(1 for k in range(len(events)) if base[k] + DESC_CYCLE < cycle)
+            queue_peak = max(queue_peak, reported - framed)
             if drain is None:
                 dut.drain_first_i.value = 0
                 dut.drain_active_i.value = 0
@@ -272,6 +298,9 @@ class Bench:
                 event.kept,
                 0,
             ), f"event {k}: done fields {seen[1:]}"
+
+        assert queue_peak <= FLAG_DEPTH, f"the bench queued {queue_peak} flag reports"
+        self.queue_peak = queue_peak
 
         if check_latency:
             assert len(header_cycles) == len(events)
@@ -332,6 +361,24 @@ async def random_backpressure(dut):
     levels = await bench.run(events, pause=pause_pattern(), pause_start=0)
     assert any(level > FRAME_WORDS for level in levels), f"no drop in {levels}"
     assert any(0 < level <= FRAME_WORDS for level in levels[1:]), f"no written frame in {levels}"
+
+
+@cocotb.test()
+async def halo_flags(dut):
+    """Flags reported anywhere from event cycle 28 to 75, so the queue fills to four entries, with drops."""
+    bench = await start(dut, 40 * 48 + 3000)
+    rng = random.Random(41)
+    events = [EventData(rng) for _ in range(40)]
+
+    def pause_pattern():
+        while True:
+            yield from itertools.repeat(True, rng.choice([0, 0, 10, 60]))
+            yield from itertools.repeat(False, rng.choice([1, 10, 50]))
+
+    levels = await bench.run(events, pause=pause_pattern(), pause_start=0, flag_cycles=range(28, 76))
+    assert bench.queue_peak == FLAG_DEPTH, f"queue peak {bench.queue_peak}"
+    assert any(level > FRAME_WORDS for level in levels), f"no drop in {levels}"
+    assert {event.halo for event in events} == {0, 1, 2, 3}
 
 
 def test_framer():

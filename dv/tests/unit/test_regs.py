@@ -82,12 +82,22 @@ EVENT_COUNTERS = [
     "PUP_CAND_TRUNCATED",
     "PUP_CAND_SUPPRESSED",
 ]
+HALO_COUNTERS = [
+    "HALO_MINUS_FLAGGED",
+    "HALO_MINUS_STORED",
+    "HALO_MINUS_DISCARDED",
+    "HALO_PLUS_FLAGGED",
+    "HALO_PLUS_STORED",
+    "HALO_PLUS_DISCARDED",
+    "HALO_SENT",
+    "HALO_LATE",
+]
 
 
 def build_register_map():
     regs = [
         Register(0x000, "ID", "RO", (Field("id", 0, 32, 0x47504643),)),
-        Register(0x004, "VERSION", "RO", (Field("version", 0, 32, 0x00010100),)),
+        Register(0x004, "VERSION", "RO", (Field("version", 0, 32, 0x00010200),)),
         Register(0x008, "CTRL", "RW", (Field("cnt_clear", 0, 1, 0),)),
         Register(0x00C, "COMMIT", "RW", (Field("commit", 0, 1, 0),)),
         Register(
@@ -120,6 +130,12 @@ def build_register_map():
         ),
         Register(0x084, "RES_K", "S", (Field("res_k", 0, 8, 0x20),)),
         Register(0x088, "PUPPI_R2", "S", (Field("rmin_sq", 0, 16, 5), Field("r0_sq", 16, 16, 4727))),
+        Register(
+            0x08C,
+            "HALO_CTRL",
+            "S",
+            (Field("send_enable", 0, 1, 0), Field("rx_minus_enable", 1, 1, 0), Field("rx_plus_enable", 2, 1, 0)),
+        ),
     ]
     for b in range(4):
         regs.append(
@@ -137,6 +153,8 @@ def build_register_map():
             regs.append(Register(0x200 + 0x40 * n + 4 * k, f"LINK{n}_{name}", "RO", (Field("count", 0, 32, 0),)))
     for k, name in enumerate(EVENT_COUNTERS):
         regs.append(Register(0x300 + 4 * k, name, "RO", (Field("count", 0, 32, 0),)))
+    for k, name in enumerate(HALO_COUNTERS):
+        regs.append(Register(0x340 + 4 * k, name, "RO", (Field("count", 0, 32, 0),)))
     return regs
 
 
@@ -144,7 +162,7 @@ REGISTERS = build_register_map()
 REG = {r.name: r for r in REGISTERS}
 REG_AT = {r.offset: r for r in REGISTERS}
 SHADOW_REGS = [r for r in REGISTERS if r.access == "S"]
-COUNTER_REGS = [r for r in REGISTERS if r.name in EVENT_COUNTERS or r.name.startswith("LINK")]
+COUNTER_REGS = [r for r in REGISTERS if r.name in EVENT_COUNTERS + HALO_COUNTERS or r.name.startswith("LINK")]
 UNMAPPED = [a for a in range(0, 0x1000, 4) if a not in REG_AT]
 
 STATUS_LOCKED = 1 << 0
@@ -198,6 +216,13 @@ PUP_CFG_LAYOUT = [
     ("PUP_THR_MUON", "threshold"),
     ("PUP_THR_ELECTRON", "threshold"),
     ("PUP_THR_HADRON", "threshold"),
+]
+
+# halo_cfg_o fields in declaration order of halo_cfg_t, most significant first
+HALO_CFG_LAYOUT = [
+    ("HALO_CTRL", "rx_plus_enable"),
+    ("HALO_CTRL", "rx_minus_enable"),
+    ("HALO_CTRL", "send_enable"),
 ]
 
 
@@ -282,7 +307,54 @@ def pack_event(**fields):
     return bits
 
 
-def unpack_increments(rx_bits, region_bits, event_bits, pup_event_bits):
+# halo_rx_cnt_t per side (minus at the bottom) and halo_cnt_t, most significant first
+HALO_SIDES = ["MINUS", "PLUS"]
+HALO_RX_LAYOUT = [("flagged", 1), ("discarded", 3)]
+HALO_RX_WIDTH = sum(width for _, width in HALO_RX_LAYOUT)
+HALO_LAYOUT = [("sent", 3), ("late", 3), ("stored_plus", 7), ("stored_minus", 7), ("lost_plus", 4), ("lost_minus", 4)]
+
+
+def unpack_fields(bits, layout):
+    fields = {}
+    shift = sum(width for _, width in layout)
+    for name, width in layout:
+        shift -= width
+        fields[name] = bits >> shift & ((1 << width) - 1)
+    return fields
+
+
+def pack_fields(layout, **fields):
+    bits = 0
+    for name, width in layout:
+        bits = bits << width | fields.get(name, 0)
+    return bits
+
+
+def halo_amounts(halo_rx_bits, halo_bits):
+    """Increments of the halo counters, by the rules of the register map."""
+    halo = unpack_fields(halo_bits, HALO_LAYOUT)
+    amounts = {}
+    for side, name in enumerate(HALO_SIDES):
+        rx = unpack_fields(halo_rx_bits >> (HALO_RX_WIDTH * side), HALO_RX_LAYOUT)
+        amounts[REG[f"HALO_{name}_FLAGGED"].offset] = rx["flagged"]
+        amounts[REG[f"HALO_{name}_STORED"].offset] = halo[f"stored_{name.lower()}"]
+        amounts[REG[f"HALO_{name}_DISCARDED"].offset] = rx["discarded"] + halo[f"lost_{name.lower()}"]
+    amounts[REG["HALO_SENT"].offset] = halo["sent"]
+    amounts[REG["HALO_LATE"].offset] = halo["late"]
+    return amounts
+
+
+def random_halo(rng, density):
+    """Halo increments up to the widths of their ports."""
+    rx = 0
+    for side in range(len(HALO_SIDES)):
+        fields = {name: rng.randrange(1 << width) for name, width in HALO_RX_LAYOUT if rng.random() < density}
+        rx |= pack_fields(HALO_RX_LAYOUT, **fields) << (HALO_RX_WIDTH * side)
+    fields = {name: rng.randrange(1 << width) for name, width in HALO_LAYOUT if rng.random() < density}
+    return rx, pack_fields(HALO_LAYOUT, **fields)
+
+
+def unpack_increments(rx_bits, region_bits, event_bits, pup_event_bits, halo_rx_bits=0, halo_bits=0):
     """Return the increment of every counter offset for one cycle."""
     amounts = {}
     for n in range(NUM_LINKS):
@@ -298,6 +370,7 @@ def unpack_increments(rx_bits, region_bits, event_bits, pup_event_bits):
     for name, source in PUP_EVENT_SOURCE.items():
         amounts[REG[name].offset] = pup_event[source]
     amounts[REG["APB_ERRORS"].offset] = 0
+    amounts.update(halo_amounts(halo_rx_bits, halo_bits))
     return amounts
 
 
@@ -366,9 +439,12 @@ class RegisterModel:
     def pup_cfg_bits(self):
         return settings_bits(PUP_CFG_LAYOUT, self.shadow)
 
+    def halo_cfg_bits(self):
+        return settings_bits(HALO_CFG_LAYOUT, self.shadow)
+
     def step(self, s, stats):
         """Advance over the rising edge that ends the sampled cycle s."""
-        amounts = unpack_increments(s.rx, s.region, s.event, s.pup_event)
+        amounts = unpack_increments(s.rx, s.region, s.event, s.pup_event, s.halo_rx, s.halo)
         clear = False
         commit = False
         if s.psel and s.penable and self.ready:
@@ -439,6 +515,8 @@ class Sample:
     region: int
     event: int
     pup_event: int
+    halo_rx: int
+    halo: int
 
 
 class Scoreboard:
@@ -450,6 +528,10 @@ class Scoreboard:
         self.stats = Counter()
         self.default_cfg = RegisterModel().cfg_bits()
         self.default_pup_cfg = RegisterModel().pup_cfg_bits()
+        self.default_halo_cfg = RegisterModel().halo_cfg_bits()
+        assert len(dut.halo_cfg_o) == len(HALO_CFG_LAYOUT), "halo_cfg_t width"
+        assert len(dut.halo_cnt_i) == sum(width for _, width in HALO_LAYOUT), "halo_cnt_t width"
+        assert len(dut.halo_rx_cnt_i) == 2 * HALO_RX_WIDTH, "halo_rx_cnt_t width"
         assert len(dut.cfg_o) == sum(field_of(r, f).width for r, f in CFG_LAYOUT), "cfg_t width"
         assert len(dut.pup_cfg_o) == sum(field_of(r, f).width for r, f in PUP_CFG_LAYOUT), "pup_cfg_t width"
         assert len(dut.pup_event_cnt_i) == sum(width for _, width in EVENT_LAYOUT), "event_cnt_t width"
@@ -473,6 +555,8 @@ class Scoreboard:
             region=value_of(d.region_cnt_i),
             event=value_of(d.event_cnt_i),
             pup_event=value_of(d.pup_event_cnt_i),
+            halo_rx=value_of(d.halo_rx_cnt_i),
+            halo=value_of(d.halo_cnt_i),
         )
 
     def expect(self, what, actual, expected):
@@ -492,6 +576,7 @@ class Scoreboard:
                 self.expect("commit_now_o in reset", value_of(d.commit_now_o), 0)
                 self.expect("cfg_o in reset", value_of(d.cfg_o), self.default_cfg)
                 self.expect("pup_cfg_o in reset", value_of(d.pup_cfg_o), self.default_pup_cfg)
+                self.expect("halo_cfg_o in reset", value_of(d.halo_cfg_o), self.default_halo_cfg)
                 continue
 
             self.expect("pready_o", value_of(d.pready_o), int(m.ready))
@@ -499,6 +584,7 @@ class Scoreboard:
             self.expect("commit_now_o", value_of(d.commit_now_o), int(m.commit_now))
             self.expect("cfg_o", value_of(d.cfg_o), m.cfg_bits())
             self.expect("pup_cfg_o", value_of(d.pup_cfg_o), m.pup_cfg_bits())
+            self.expect("halo_cfg_o", value_of(d.halo_cfg_o), m.halo_cfg_bits())
             self.stats["commit_now"] += int(m.commit_now)
 
             s = self.sample()
@@ -530,6 +616,7 @@ class Bench:
     def __init__(self, dut, cycles):
         self.dut = dut
         self.rng = random.Random(0x6F1)
+        self.halo_rng = random.Random(0x4A1)  # apart, so the other draws keep their sequence
         dut.rst_ni.value = 0
         for name in (
             "commit_take_i",
@@ -542,6 +629,8 @@ class Bench:
             "region_cnt_i",
             "event_cnt_i",
             "pup_event_cnt_i",
+            "halo_rx_cnt_i",
+            "halo_cnt_i",
         ):
             getattr(dut, name).value = 0
         bus = ApbBus(
@@ -628,6 +717,7 @@ async def drive_increments(bench, density, stop):
         dut.region_cnt_i.value = region
         dut.event_cnt_i.value = event
         dut.pup_event_cnt_i.value = pup_event
+        dut.halo_rx_cnt_i.value, dut.halo_cnt_i.value = random_halo(bench.halo_rng, density)
         if bench.rng.random() < 0.05:
             dut.locked_i.value = bench.rng.getrandbits(1)
             dut.expected_bx_i.value = bench.rng.randrange(3564)
@@ -635,6 +725,8 @@ async def drive_increments(bench, density, stop):
     dut.region_cnt_i.value = 0
     dut.event_cnt_i.value = 0
     dut.pup_event_cnt_i.value = 0
+    dut.halo_rx_cnt_i.value = 0
+    dut.halo_cnt_i.value = 0
 
 
 # TESTS
@@ -646,7 +738,7 @@ async def reset_values(dut):
         value = await bench.read(reg.offset)
         assert value == reg.reset, f"{reg.name} reset value 0x{value:08x}, expected 0x{reg.reset:08x}"
     assert await bench.read("ID") == 0x47504643
-    assert await bench.read("VERSION") == 0x00010100
+    assert await bench.read("VERSION") == 0x00010200
     await bench.finish(reads=len(REGISTERS) + 2)
 
 
@@ -1011,6 +1103,105 @@ async def event_counters_saturate(dut):
 
 
 @cocotb.test()
+async def halo_settings_commit(dut):
+    """HALO_CTRL follows the shadow, refusal and freeze rules of every other setting."""
+    bench = Bench(dut, 3_000)
+    await bench.start()
+    clk = dut.clk_i
+    errors = 0
+
+    # Bits above 2 read zero, each enable on its own bit
+    for bit in range(3):
+        await bench.write("HALO_CTRL", 1 << bit)
+        assert await bench.read("HALO_CTRL") == 1 << bit
+    await bench.write("HALO_CTRL", 0xFFFF_FFF8)
+    assert await bench.read("HALO_CTRL") == 0
+    await bench.write("HALO_CTRL", 0x0000_0007, strobe=0xE)
+    assert await bench.read("HALO_CTRL") == 0
+
+    # Committed with an event in flight, frozen until the token's frame decision
+    await bench.write("HALO_CTRL", 0b101)
+    await bench.pulse(evt_start_i=1)
+    await bench.write("COMMIT", 1)
+    await bench.write("HALO_CTRL", 0b010, error=True)
+    errors += 1
+    assert await bench.read("HALO_CTRL") == 0b101
+    await RisingEdge(clk)
+    dut.commit_take_i.value = 1
+    await FallingEdge(clk)
+    await ReadOnly()
+    assert value_of(dut.halo_cfg_o) == 0b101, "halo_cfg_o at the token"
+    await RisingEdge(clk)
+    dut.commit_take_i.value = 0
+    dut.evt_start_i.value = 1
+    await RisingEdge(clk)
+    dut.evt_start_i.value = 0
+    await bench.pulse(frame_done_i=1)
+    await bench.write("HALO_CTRL", 0b011, error=True)
+    errors += 1
+    await bench.pulse(frame_done_i=1, frame_commit_i=1)
+    assert await bench.read("STATUS") == 0
+
+    # Accepted again, then an immediate commit
+    await bench.write("HALO_CTRL", 0b110)
+    await bench.write("COMMIT", 1)
+    for _ in range(4):
+        await FallingEdge(clk)
+        await ReadOnly()
+        if value_of(dut.commit_now_o):
+            break
+    assert value_of(dut.commit_now_o) == 1, "commit_now_o with nothing in flight"
+    assert value_of(dut.halo_cfg_o) == 0b110, "halo_cfg_o at commit_now_o"
+    assert await bench.read("APB_ERRORS") == errors
+    await bench.finish(commit_now=1, errors=errors)
+
+
+@cocotb.test()
+async def halo_counters(dut):
+    """Every halo increment at its largest, a clear in the same cycle, then saturation."""
+    bench = Bench(dut, 6_000)
+    await bench.start()
+    rng = bench.rng
+    clk = dut.clk_i
+    largest_rx = pack_fields(HALO_RX_LAYOUT, flagged=1, discarded=7)
+    largest = pack_fields(HALO_LAYOUT, sent=7, late=7, stored_plus=127, stored_minus=127, lost_plus=15, lost_minus=15)
+    for _ in range(5):
+        await bench.pulse(halo_rx_cnt_i=largest_rx << HALO_RX_WIDTH | largest_rx, halo_cnt_i=largest)
+    expected = {"FLAGGED": 5, "STORED": 5 * 127, "DISCARDED": 5 * (7 + 15)}
+    for side in HALO_SIDES:
+        for kind, value in expected.items():
+            assert await bench.read(f"HALO_{side}_{kind}") == value, f"HALO_{side}_{kind}"
+    assert await bench.read("HALO_SENT") == 35
+    assert await bench.read("HALO_LATE") == 35
+
+    # The sides apart: minus discards only, plus losses only
+    await bench.write("CTRL", 1)
+    await bench.pulse(
+        halo_rx_cnt_i=pack_fields(HALO_RX_LAYOUT, discarded=3), halo_cnt_i=pack_fields(HALO_LAYOUT, lost_plus=9)
+    )
+    assert await bench.read("HALO_MINUS_DISCARDED") == 3
+    assert await bench.read("HALO_PLUS_DISCARDED") == 9
+    assert await bench.read("HALO_MINUS_FLAGGED") == 0
+
+    # Preset near the top through the hierarchy, so that every one saturates
+    await RisingEdge(clk)
+    for k, name in enumerate(HALO_COUNTERS):
+        value = COUNTER_MAX - rng.randrange(1, 200)
+        dut.u_regs.gen_halo[k].u_counter.count_q.value = value
+        bench.model.counters[REG[name].offset] = value
+    stop = {"now": False}
+    task = cocotb.start_soon(drive_increments(bench, 0.9, stop))
+    for _ in range(300):
+        await bench.read(rng.choice(HALO_COUNTERS))
+    stop["now"] = True
+    await task
+    await bench.idle(2)
+    for name in HALO_COUNTERS:
+        assert await bench.read(name) == COUNTER_MAX, f"{name} did not saturate"
+    await bench.finish(saturated_increments=300, clears=1)
+
+
+@cocotb.test()
 async def first_cycle_after_reset(dut):
     bench = Bench(dut, 2_000)
     await bench.start()
@@ -1149,6 +1340,8 @@ REGS_TESTS = [
     "commit_deferred",
     "counters",
     "pup_settings_commit",
+    "halo_settings_commit",
+    "halo_counters",
     "clear_meets_both_lanes",
     "event_counters_saturate",
     "first_cycle_after_reset",
@@ -1203,7 +1396,7 @@ def header_checks():
     for n in range(NUM_LINKS):
         for name in LINK_COUNTERS:
             checks.append((f"GPF_REG_LINK({n}, GPF_LINK_{name})", REG[f"LINK{n}_{name}"].offset))
-    for name in EVENT_COUNTERS:
+    for name in EVENT_COUNTERS + HALO_COUNTERS:
         checks.append((f"GPF_REG_{name}", REG[name].offset))
     checks.append(("GPF_COUNTER_MAX", COUNTER_MAX))
     return checks
