@@ -1,4 +1,4 @@
-// Correlator instance: four input links, the frame lane, the PUPPI lane and APB4 registers.
+// Correlator instance: four input links, two output lanes, the halo exchange and APB4 registers.
 module gpf_top
   import gpf_pkg::*;
 (
@@ -44,6 +44,42 @@ module gpf_top
     output logic             pup_tvalid_o,
     input  logic             pup_tready_i,
     output logic             pup_tlast_o,
+
+    // Halo exchange output group
+    output logic             halo_active_o,
+    output logic [  BxW-1:0] halo_bx_o,
+    output logic             halo_trk_valid_o,
+    output logic [WordW-1:0] halo_trk_data_o,
+    output logic             halo_had_valid_o,
+    output logic [WordW-1:0] halo_had_data_o,
+    output logic             halo_em_valid_o,
+    output logic [WordW-1:0] halo_em_data_o,
+    output logic             halo_mu_valid_o,
+    output logic [WordW-1:0] halo_mu_data_o,
+
+    // Halo exchange minus group
+    input logic             halo_minus_active_i,
+    input logic [  BxW-1:0] halo_minus_bx_i,
+    input logic             halo_minus_trk_valid_i,
+    input logic [WordW-1:0] halo_minus_trk_data_i,
+    input logic             halo_minus_had_valid_i,
+    input logic [WordW-1:0] halo_minus_had_data_i,
+    input logic             halo_minus_em_valid_i,
+    input logic [WordW-1:0] halo_minus_em_data_i,
+    input logic             halo_minus_mu_valid_i,
+    input logic [WordW-1:0] halo_minus_mu_data_i,
+
+    // Halo exchange plus group
+    input logic             halo_plus_active_i,
+    input logic [  BxW-1:0] halo_plus_bx_i,
+    input logic             halo_plus_trk_valid_i,
+    input logic [WordW-1:0] halo_plus_trk_data_i,
+    input logic             halo_plus_had_valid_i,
+    input logic [WordW-1:0] halo_plus_had_data_i,
+    input logic             halo_plus_em_valid_i,
+    input logic [WordW-1:0] halo_plus_em_data_i,
+    input logic             halo_plus_mu_valid_i,
+    input logic [WordW-1:0] halo_plus_mu_data_i,
 
     // APB4
     input  logic [11:0] paddr_i,
@@ -161,16 +197,49 @@ module gpf_top
     );
   end
 
+  // HALO EXCHANGE GROUPS
+  // Lanes are indexed by link number.
+  halo_group_t [NumSides-1:0] halo_in;
+  halo_group_t                halo_out;
+
+  assign halo_in[SideMinus].active = halo_minus_active_i;
+  assign halo_in[SideMinus].bx = halo_minus_bx_i;
+  assign halo_in[SideMinus].lane[LinkTrk] = {halo_minus_trk_valid_i, halo_minus_trk_data_i};
+  assign halo_in[SideMinus].lane[LinkHad] = {halo_minus_had_valid_i, halo_minus_had_data_i};
+  assign halo_in[SideMinus].lane[LinkEm] = {halo_minus_em_valid_i, halo_minus_em_data_i};
+  assign halo_in[SideMinus].lane[LinkMu] = {halo_minus_mu_valid_i, halo_minus_mu_data_i};
+
+  assign halo_in[SidePlus].active = halo_plus_active_i;
+  assign halo_in[SidePlus].bx = halo_plus_bx_i;
+  assign halo_in[SidePlus].lane[LinkTrk] = {halo_plus_trk_valid_i, halo_plus_trk_data_i};
+  assign halo_in[SidePlus].lane[LinkHad] = {halo_plus_had_valid_i, halo_plus_had_data_i};
+  assign halo_in[SidePlus].lane[LinkEm] = {halo_plus_em_valid_i, halo_plus_em_data_i};
+  assign halo_in[SidePlus].lane[LinkMu] = {halo_plus_mu_valid_i, halo_plus_mu_data_i};
+
+  assign halo_active_o = halo_out.active;
+  assign halo_bx_o = halo_out.bx;
+  assign halo_trk_valid_o = halo_out.lane[LinkTrk].valid;
+  assign halo_trk_data_o = halo_out.lane[LinkTrk].data;
+  assign halo_had_valid_o = halo_out.lane[LinkHad].valid;
+  assign halo_had_data_o = halo_out.lane[LinkHad].data;
+  assign halo_em_valid_o = halo_out.lane[LinkEm].valid;
+  assign halo_em_data_o = halo_out.lane[LinkEm].data;
+  assign halo_mu_valid_o = halo_out.lane[LinkMu].valid;
+  assign halo_mu_data_o = halo_out.lane[LinkMu].data;
+
   // REGISTERS
-  cfg_t                       cfg;
-  region_cnt_t [NumLinks-1:0] region_cnt;
-  event_cnt_t                 event_cnt;
-  logic                       vertex_missing;
-  logic                       frame_done;
-  logic                       frame_commit;
-  event_cnt_t                 frame_cnt;
-  pup_cfg_t                   pup_cfg;
-  event_cnt_t                 pup_frame_cnt;
+  cfg_t                        cfg;
+  region_cnt_t  [NumLinks-1:0] region_cnt;
+  event_cnt_t                  event_cnt;
+  logic                        vertex_missing;
+  logic                        frame_done;
+  logic                        frame_commit;
+  event_cnt_t                  frame_cnt;
+  pup_cfg_t                    pup_cfg;
+  event_cnt_t                  pup_frame_cnt;
+  halo_cfg_t                   halo_cfg;
+  halo_rx_cnt_t [NumSides-1:0] halo_rx_cnt;
+  halo_cnt_t                   halo_cnt;
 
   // Frame counts come from the framer, event and lock counts from the front end
   always_comb begin
@@ -206,7 +275,45 @@ module gpf_top
       .rx_cnt_i        (rx_cnt),
       .region_cnt_i    (region_cnt),
       .event_cnt_i     (event_cnt),
-      .pup_event_cnt_i (pup_frame_cnt)
+      .pup_event_cnt_i (pup_frame_cnt),
+      .halo_cfg_o      (halo_cfg),
+      .halo_rx_cnt_i   (halo_rx_cnt),
+      .halo_cnt_i      (halo_cnt)
+  );
+
+  // HALO RECEIVERS
+  halo_obj_t [NumSides-1:0][NumLinks-1:0] halo_obj;
+  logic      [NumSides-1:0]               halo_flag_valid;
+  logic      [NumSides-1:0]               halo_flag;
+
+  gpf_halo_rx u_halo_rx_minus (
+      .clk_i,
+      .rst_ni,
+      .halo_i      (halo_in[SideMinus]),
+      .evt_start_i (evt_start),
+      .evt_ctx_i   (evt_ctx),
+      .cfg_i       (cfg),
+      .rx_enable_i (halo_cfg.rx_minus),
+      .commit_now_i(commit_now),
+      .obj_o       (halo_obj[SideMinus]),
+      .flag_valid_o(halo_flag_valid[SideMinus]),
+      .flag_o      (halo_flag[SideMinus]),
+      .cnt_o       (halo_rx_cnt[SideMinus])
+  );
+
+  gpf_halo_rx u_halo_rx_plus (
+      .clk_i,
+      .rst_ni,
+      .halo_i      (halo_in[SidePlus]),
+      .evt_start_i (evt_start),
+      .evt_ctx_i   (evt_ctx),
+      .cfg_i       (cfg),
+      .rx_enable_i (halo_cfg.rx_plus),
+      .commit_now_i(commit_now),
+      .obj_o       (halo_obj[SidePlus]),
+      .flag_valid_o(halo_flag_valid[SidePlus]),
+      .flag_o      (halo_flag[SidePlus]),
+      .cnt_o       (halo_rx_cnt[SidePlus])
   );
 
   // REGIONIZER
@@ -237,7 +344,9 @@ module gpf_top
       .obj_data_i      (obj_data),
       .hdr_accept_i    (hdr_accept),
       .link_flags_i    (link_flags),
+      .xobj_i          (halo_obj),
       .cfg_i           (cfg),
+      .halo_cfg_i      (halo_cfg),
       .commit_now_i    (commit_now),
       .trk_slot_o      (trk_slot),
       .trk_valid_o     (trk_valid),
@@ -251,8 +360,10 @@ module gpf_top
       .mu_valid_o      (mu_valid),
       .vtx_z0_o        (vtx_z0),
       .vtx_valid_o     (vtx_valid),
+      .halo_o          (halo_out),
       .cnt_o           (region_cnt),
-      .vertex_missing_o(vertex_missing)
+      .vertex_missing_o(vertex_missing),
+      .halo_cnt_o      (halo_cnt)
   );
 
   // VERTEX ASSOCIATION
@@ -486,26 +597,28 @@ module gpf_top
   gpf_framer u_framer (
       .clk_i,
       .rst_ni,
-      .desc_i           (pack_desc),
-      .desc_valid_i     (pack_slot.active && pack_slot.last),
-      .suppressed_i     (pack_desc.suppressed),
-      .drain_first_i    (drain_first),
-      .drain_active_i   (drain_active),
-      .drain_valid_i    (drain_valid),
-      .drain_index_i    (drain_index),
-      .drain_kept_i     (drain_kept),
-      .drain_truncated_i(drain_truncated),
-      .word_read_o      (word_read),
-      .word_index_o     (word_index),
-      .word_set_o       (word_set),
-      .word_i           (word),
+      .desc_i            (pack_desc),
+      .desc_valid_i      (pack_slot.active && pack_slot.last),
+      .suppressed_i      (pack_desc.suppressed),
+      .halo_flags_i      (halo_flag),
+      .halo_flags_valid_i(halo_flag_valid[SideMinus]),
+      .drain_first_i     (drain_first),
+      .drain_active_i    (drain_active),
+      .drain_valid_i     (drain_valid),
+      .drain_index_i     (drain_index),
+      .drain_kept_i      (drain_kept),
+      .drain_truncated_i (drain_truncated),
+      .word_read_o       (word_read),
+      .word_index_o      (word_index),
+      .word_set_o        (word_set),
+      .word_i            (word),
       .out_tdata_o,
       .out_tvalid_o,
       .out_tready_i,
       .out_tlast_o,
-      .frame_done_o     (frame_done),
-      .frame_commit_o   (frame_commit),
-      .cnt_o            (frame_cnt)
+      .frame_done_o      (frame_done),
+      .frame_commit_o    (frame_commit),
+      .cnt_o             (frame_cnt)
   );
 
   // PUPPI SORTER
@@ -568,26 +681,28 @@ module gpf_top
   ) u_pup_framer (
       .clk_i,
       .rst_ni,
-      .desc_i           (pack_desc),
-      .desc_valid_i     (pack_slot.active && pack_slot.last),
-      .suppressed_i     (pack_pup_suppressed),
-      .drain_first_i    (pup_drain_first),
-      .drain_active_i   (pup_drain_active),
-      .drain_valid_i    (pup_drain_valid),
-      .drain_index_i    (pup_drain_index),
-      .drain_kept_i     (pup_drain_kept),
-      .drain_truncated_i(pup_drain_truncated),
-      .word_read_o      (pup_word_read),
-      .word_index_o     (pup_word_index),
-      .word_set_o       (pup_word_set),
-      .word_i           (pup_word),
-      .out_tdata_o      (pup_tdata_o),
-      .out_tvalid_o     (pup_tvalid_o),
-      .out_tready_i     (pup_tready_i),
-      .out_tlast_o      (pup_tlast_o),
-      .frame_done_o     (pup_frame_done),
-      .frame_commit_o   (pup_frame_commit),
-      .cnt_o            (pup_frame_cnt)
+      .desc_i            (pack_desc),
+      .desc_valid_i      (pack_slot.active && pack_slot.last),
+      .suppressed_i      (pack_pup_suppressed),
+      .halo_flags_i      (halo_flag),
+      .halo_flags_valid_i(halo_flag_valid[SideMinus]),
+      .drain_first_i     (pup_drain_first),
+      .drain_active_i    (pup_drain_active),
+      .drain_valid_i     (pup_drain_valid),
+      .drain_index_i     (pup_drain_index),
+      .drain_kept_i      (pup_drain_kept),
+      .drain_truncated_i (pup_drain_truncated),
+      .word_read_o       (pup_word_read),
+      .word_index_o      (pup_word_index),
+      .word_set_o        (pup_word_set),
+      .word_i            (pup_word),
+      .out_tdata_o       (pup_tdata_o),
+      .out_tvalid_o      (pup_tvalid_o),
+      .out_tready_i      (pup_tready_i),
+      .out_tlast_o       (pup_tlast_o),
+      .frame_done_o      (pup_frame_done),
+      .frame_commit_o    (pup_frame_commit),
+      .cnt_o             (pup_frame_cnt)
   );
 
   // PORT CHECKS
@@ -604,5 +719,10 @@ module gpf_top
   `GPF_ASSERT(FramesDoneTogether, frame_done == pup_frame_done)
   `GPF_ASSERT(FrameCommitsAgree, !frame_done || frame_commit == pup_frame_commit)
   `GPF_ASSERT_KNOWN(ApbReadyKnown, pready_o)
+
+  // Both receivers report every event in the same cycle, so one valid feeds the flag queues.
+  `GPF_ASSERT(HaloFlagsTogether, halo_flag_valid[SideMinus] == halo_flag_valid[SidePlus])
+  `GPF_ASSERT_KNOWN(HaloOutputKnown, {halo_active_o, halo_trk_valid_o, halo_had_valid_o,
+                                      halo_em_valid_o, halo_mu_valid_o})
 
 endmodule

@@ -15,8 +15,12 @@ from .traffic import FIRST_BX, first_phase0, start
 
 EVENTS = 5
 PROGRESS_CYCLES = 500
+LINKS = ["trk", "had", "em", "mu"]
+HALO_SIDES = ["minus", "plus"]
+# The exchange output group has no handshake, so every one of its bits is a control output here
+HALO_OUTPUTS = ["halo_active_o", "halo_bx_o"] + [f"halo_{link}_{kind}_o" for link in LINKS for kind in ("valid", "data")]
 CONTROL_OUTPUTS = ["trk_tready_o", "had_tready_o", "em_tready_o", "mu_tready_o", "out_tvalid_o",
-                   "out_tlast_o", "pup_tvalid_o", "pup_tlast_o", "pready_o", "pslverr_o"]
+                   "out_tlast_o", "pup_tvalid_o", "pup_tlast_o", "pready_o", "pslverr_o"] + HALO_OUTPUTS
 LANES = ["out", "pup"]  # the main and the PUPPI lane
 
 
@@ -29,11 +33,17 @@ async def controls_known_after_reset(dut):
     """Every control output is known from the first cycle after reset, with every flop starting at X."""
     dut.rst_ni.value = 0
     dut.clk_i.value = 0
-    for name in ["trk", "had", "em", "mu"]:
+    for name in LINKS:
         getattr(dut, f"{name}_tvalid_i").value = 0
         getattr(dut, f"{name}_tdata_i").value = 0
         getattr(dut, f"{name}_tlast_i").value = 0
         getattr(dut, f"{name}_tuser_i").value = 0
+    for side in HALO_SIDES:
+        getattr(dut, f"halo_{side}_active_i").value = 0
+        getattr(dut, f"halo_{side}_bx_i").value = 0
+        for name in LINKS:
+            getattr(dut, f"halo_{side}_{name}_valid_i").value = 0
+            getattr(dut, f"halo_{side}_{name}_data_i").value = 0
     for lane in LANES:
         getattr(dut, f"{lane}_tready_i").value = 1
     for name in ["psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i", "pprot_i"]:

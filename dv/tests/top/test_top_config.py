@@ -68,8 +68,8 @@ async def shadow_write_refused_while_busy(dut):
 
     # Low address bits ignored, unmapped addresses and read-only registers
     await env.read(REG["THR_HADRON"] | 0x3)
-    await env.read(0x08C)
-    await env.write(0x08C, 0xFFFF_FFFF)
+    await env.read(0x0CC)
+    await env.write(0x0CC, 0xFFFF_FFFF)
     await env.write(REG["ID"], 0)
     await env.write(REG["STATUS"], 0x7)
     await env.read(REG["ID"])
