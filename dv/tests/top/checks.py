@@ -54,7 +54,9 @@ PUP = Lane("pup", "PUPPI frame", 0xC3, 0x3C, "pup_")
 LANES = (OUT, PUP)
 
 # Header fields that the PUPPI frame shares with the main frame of the event
-SHARED_HEADER = 0xFFF | 0x7F << 16 | 0xFFFFF << 32 | 1 << 52
+SHARED_HEADER = 0xFFF | 0x7F << 16 | 0xFFFFF << 32 | 1 << 52 | 0x3 << 54
+HALO_FLAG_BITS = {"minus": 54, "plus": 55}
+HALO_ACTIVE_CYCLES = 40
 PUP_THRESHOLD = {0: "pup_thr_neutral", 1: "pup_thr_photon", 2: "pup_thr_hadron", 3: "pup_thr_hadron",
                  4: "pup_thr_electron", 5: "pup_thr_electron", 6: "pup_thr_muon", 7: "pup_thr_muon"}
 
@@ -105,7 +107,7 @@ def frame_problems(words, lane=OUT):
     # HEADER AND TRAILER
     if header["tag"] != lane.header_tag:
         problems.append(f"header tag 0x{header['tag']:02x}")
-    if words[0] & (0xF << 12 | 1 << 23 | 1 << 31 | 0x3 << 54):
+    if words[0] & (0xF << 12 | 1 << 23 | 1 << 31):
         problems.append("header reserved bits set")
     if trailer["tag"] != lane.trailer_tag:
         problems.append(f"trailer tag 0x{trailer['tag']:02x}")
@@ -356,6 +358,78 @@ def check_apb(segment, result, errors):
             errors(f"{kind} of 0x{addr:03x} at cycle {cycle} answered pslverr {int(pslverr)}, model {want_error}")
         if not write and want_data is not None and prdata != want_data:
             errors(f"read of 0x{addr:03x} at cycle {cycle} returned 0x{prdata:08x}, model 0x{want_data:08x}")
+
+
+# EXCHANGE
+
+def halo_beats(beats, first, last):
+    """Beats of one exchange group that are not all zero, by cycle, within first..last."""
+    by_cycle = {}
+    for beat in beats:
+        cycle, active, bx, lanes = beat if isinstance(beat, tuple) else (beat.cycle, beat.active, beat.bx, beat.lanes)
+        lanes = tuple(lanes)
+        if first <= cycle <= last and (active or bx or any(word is not None for word in lanes)):
+            by_cycle[cycle] = (bool(active), bx, lanes)
+    return by_cycle
+
+
+def halo_runs(by_cycle):
+    """(first cycle, length, crossing numbers) of every run of the active bit."""
+    runs = []
+    for cycle in sorted(cycle for cycle, beat in by_cycle.items() if beat[0]):
+        if runs and runs[-1][0] + runs[-1][1] == cycle:
+            runs[-1][1] += 1
+            runs[-1][2].add(by_cycle[cycle][1])
+        else:
+            runs.append([cycle, 1, {by_cycle[cycle][1]}])
+    return runs
+
+
+def describe_halo(beat):
+    if beat is None:
+        return "all zero"
+    active, bx, lanes = beat
+    words = ", ".join("-" if word is None else f"0x{word:016x}" for word in lanes)
+    return f"active {int(active)} bx {bx} lanes [{words}]"
+
+
+def check_halo(segment, result, errors):
+    """The output group against the model's halo_out, its runs, and the exchange flags of both lanes' frames."""
+    model = getattr(result, "halo_out", None)
+    if model is None:
+        errors("model gives no halo_out")
+        return
+    first, last = segment.ready_cycle, segment.end_cycle
+    early = [beat[0] for beat in segment.halo_out if beat[0] < first]
+    if early:
+        errors(f"halo output group not zero before the first ready cycle, at cycle {early[0]}")
+
+    # BIT-EXACT AGAINST THE MODEL
+    observed, expected = halo_beats(segment.halo_out, first, last), halo_beats(model, first, last)
+    differing = sorted(cycle for cycle in set(observed) | set(expected) if observed.get(cycle) != expected.get(cycle))
+    if differing:
+        cycle = differing[0]
+        errors(f"halo output group differs from the model in {len(differing)} cycle(s), first at cycle {cycle}: "
+               f"{describe_halo(observed.get(cycle))}, model {describe_halo(expected.get(cycle))}")
+
+    # RUNS OF THE ACTIVE BIT
+    for start, length, crossings in halo_runs(observed):
+        if len(crossings) != 1:
+            errors(f"halo_bx_o changes within the active run from cycle {start}")
+        if length != HALO_ACTIVE_CYCLES and start + length - 1 < last:
+            errors(f"halo_active_o high for {length} cycles from cycle {start}")
+
+    # FLAGS IN BOTH LANES
+    for lane in LANES:
+        for phase0, (event, words) in paired_frames(segment, result, lane).items():
+            flags = getattr(event, "halo_flags", None)
+            if flags is None:
+                errors(f"model event at phase 0 {phase0} has no halo_flags")
+                return
+            for side, bit in HALO_FLAG_BITS.items():
+                if (words[0] >> bit) & 1 != int(bool(flags[side])):
+                    errors(f"{lane.label} of phase 0 {phase0}: {side} exchange flag {(words[0] >> bit) & 1}, "
+                           f"model event {int(bool(flags[side]))}")
 
 
 def check_counters(readback, result, errors):

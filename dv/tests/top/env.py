@@ -17,6 +17,7 @@ from .stimulus import LINKS
 
 FRAME_WORDS = 48
 LATENCY_LIMIT = 320
+SIDES = ("minus", "plus")
 
 
 class LinkBus(AxiStreamBus):
@@ -69,6 +70,43 @@ class LinkDriver:
         self.last_cycle = -1
 
 
+class HaloPorts:
+    """One exchange group of gpf_top: the output group (prefix halo, ports _o) or an input group."""
+
+    def __init__(self, dut, prefix, suffix):
+        self.active = getattr(dut, f"{prefix}_active{suffix}")
+        self.bx = getattr(dut, f"{prefix}_bx{suffix}")
+        self.valid = [getattr(dut, f"{prefix}_{lane}_valid{suffix}") for lane in LINKS]
+        self.data = [getattr(dut, f"{prefix}_{lane}_data{suffix}") for lane in LINKS]
+        self.idle = False  # driven all zero in the previous cycle
+
+    def read(self, stray_check=True):
+        """(active, bx, lanes, stray) with a lane's word or None, stray for data beside a low valid."""
+        lanes, stray = [], False
+        for valid, data in zip(self.valid, self.data):
+            if int(valid.value):
+                lanes.append(data.value.to_unsigned())
+            else:
+                lanes.append(None)
+                stray = stray or (stray_check and data.value.to_unsigned() != 0)
+        return bool(int(self.active.value)), self.bx.value.to_unsigned(), tuple(lanes), stray
+
+    def drive(self, beat):
+        if beat is None and self.idle:
+            return
+        self.idle = beat is None
+        self.active.value = int(bool(beat.active)) if beat else 0
+        self.bx.value = beat.bx if beat else 0
+        for lane, (valid, data) in enumerate(zip(self.valid, self.data)):
+            word = beat.lanes[lane] if beat else None
+            valid.value = int(word is not None)
+            data.value = word if word is not None else 0
+
+
+def halo_quiet(active, bx, lanes):
+    return not active and not bx and all(word is None for word in lanes)
+
+
 @dataclass
 class Segment:
     """Everything observed between two resets."""
@@ -81,6 +119,9 @@ class Segment:
     end_cycle: int | None = None
     pup: list = field(default_factory=list)  # PUPPI lane, (cycle, data, last)
     pup_stalls: int = 0
+    # Exchange groups in every cycle that is not all zero, as (cycle, active, bx, lanes)
+    halo_in: dict = field(default_factory=lambda: {side: [] for side in SIDES})
+    halo_out: list = field(default_factory=list)
 
 
 class TopEnv:
@@ -97,6 +138,11 @@ class TopEnv:
     pup_suppressed, pup_truncated and pup_dropped for the PUPPI lane.
     checks.observed_frames(segment, checks.PUP) and
     checks.frames_by_bx(segment, checks.PUP) give the observed PUPPI frames.
+
+    The two exchange input groups are driven from plan_halo and are all zero
+    otherwise. segment.halo_in and segment.halo_out keep every cycle in which
+    a group was not all zero, and the output group is checked against the
+    model's halo_out in every test.
     """
 
     def __init__(self, dut, name="top", max_cycles=200_000):
@@ -117,6 +163,10 @@ class TopEnv:
         self.next_ready_cycle = None
 
         self.links = [LinkDriver(dut, prefix, dut.clk_i) for prefix in LINKS]
+        self.halo_inputs = {side: HaloPorts(dut, f"halo_{side}", "_i") for side in SIDES}
+        self.halo_output = HaloPorts(dut, "halo", "_o")
+        self.halo_plan = {side: {} for side in SIDES}  # cycle -> beat with active, bx and lanes
+        self.reset_edges = 0  # falling edges sampled since rst_ni fell
 
         self.out_bus = OutBus.from_prefix(dut, "out")
         self.sink = AxiStreamSink(self.out_bus, dut.clk_i, reset=None)
@@ -146,11 +196,14 @@ class TopEnv:
         # Reset is applied before the first clock edge, because the flops may start from random values
         self.dut.rst_ni.value = 0
         self.dut.clk_i.value = 0
+        for ports in self.halo_inputs.values():
+            ports.drive(None)
         await Timer(1, "ns")
         start_clock(self.dut.clk_i)
         cocotb.start_soon(watchdog(self.dut.clk_i, self.max_cycles, self.name))
         cocotb.start_soon(self._count())
         cocotb.start_soon(self._sample())
+        cocotb.start_soon(self._drive_halo())
         await self.release_reset(reset_cycles)
 
     async def release_reset(self, cycles):
@@ -203,7 +256,26 @@ class TopEnv:
                 self.beat_intents += [(link, beat[0]) for beat in beats]
 
     def last_planned(self):
-        return max([link.last_cycle for link in self.links] + [self.cycle])
+        halo = [cycle for plan in self.halo_plan.values() for cycle in plan]
+        return max([link.last_cycle for link in self.links] + halo + [self.cycle])
+
+    # EXCHANGE INPUTS
+
+    def plan_halo(self, side, beats):
+        """Drive the side's input group with each beat (cycle, active, bx, lanes) in its cycle, zero elsewhere."""
+        plan = self.halo_plan[side]
+        for beat in beats:
+            if beat.cycle <= self.cycle + 1 or beat.cycle in plan:
+                raise ValueError(f"halo {side}: beat at cycle {beat.cycle} is past or planned twice")
+            plan[beat.cycle] = beat
+
+    async def _drive_halo(self):
+        # Driven at the falling edge for the next rising edge, before the monitor samples
+        while True:
+            await FallingEdge(self.dut.clk_i)
+            edge = self.cycle + 1
+            for side, ports in self.halo_inputs.items():
+                ports.drive(self.halo_plan[side].pop(edge, None))
 
     # APB
 
@@ -306,6 +378,27 @@ class TopEnv:
                         setattr(segment, f"{prefix}_stalls", getattr(segment, f"{prefix}_stalls") + 1)
                     previous[prefix] = (data, last) if valid and not ready else None
 
+            # EXCHANGE GROUPS
+            # The output group is reset synchronously, so only the first edge after rst_ni falls may still
+            # show the value before the reset
+            self.reset_edges = self.reset_edges + 1 if reset_low else 0
+            active, bx, group_lanes, stray = self.halo_output.read()
+            quiet = halo_quiet(active, bx, group_lanes)
+            if self.reset_edges > 1 and not quiet:
+                self._error(f"halo output group not zero in reset at cycle {edge}")
+            elif self.reset_edges == 0:
+                if stray:
+                    self._error(f"halo output data beside a low valid at cycle {edge}")
+                if not active and not quiet:
+                    self._error(f"halo output bx or a lane valid while active is low at cycle {edge}")
+                if segment is not None and not quiet:
+                    segment.halo_out.append((edge, active, bx, group_lanes))
+            for side, ports in self.halo_inputs.items():
+                active, bx, group_lanes, _ = ports.read(stray_check=False)
+                if segment is not None and not reset_low and not self.in_reset \
+                        and not halo_quiet(active, bx, group_lanes):
+                    segment.halo_in[side].append((edge, active, bx, group_lanes))
+
             # APB ACCESSES
             if reset_low and int(apb.pready.value):
                 self._error(f"pready_o high in reset at cycle {edge}")
@@ -354,7 +447,11 @@ class TopEnv:
 
     def trace(self, segment, end_cycle, out_transfers=None, pup_transfers=None):
         from gpf_model import Trace
+        from gpf_model.halo import HaloBeat
 
+        halo_in = {side: [HaloBeat(cycle, active, bx, list(lanes)) for cycle, active, bx, lanes in beats
+                          if segment.ready_cycle <= cycle <= end_cycle]
+                   for side, beats in segment.halo_in.items()}
         return Trace(
             ready_cycle=segment.ready_cycle,
             beats=[list(beats) for beats in segment.beats],
@@ -362,6 +459,7 @@ class TopEnv:
             out_transfers=out_transfers,
             pup_transfers=pup_transfers,
             end_cycle=end_cycle,
+            halo_in=halo_in,
         )
 
     def run_model(self, segment, end_cycle, lane_always_ready, pup_always_ready=True):
@@ -380,7 +478,8 @@ class TopEnv:
         folder = Path(os.environ["GPF_TRACE_DIR"])
         folder.mkdir(parents=True, exist_ok=True)
         index = self.segments.index(segment)
-        record = dict(vars(trace), out=segment.out, pup=segment.pup, observed_apb=segment.apb)
+        record = dict(vars(trace), out=segment.out, pup=segment.pup, observed_apb=segment.apb,
+                      halo_in=segment.halo_in, halo_out=segment.halo_out)
         (folder / f"{self.name}_{index}.json").write_text(json.dumps(record))
 
     async def finish(self, lane_always_ready=True, min_frames=1):
@@ -418,6 +517,7 @@ class TopEnv:
             result = self.run_model(segment, segment.end_cycle, ready, pup_ready)
             report = checks.check_lanes(segment, result, final, ready, pup_ready, errors=self._error)
             checks.check_apb(segment, result, errors=self._error)
+            checks.check_halo(segment, result, errors=self._error)
             self.log.info("model counters (segment %d): %s", index,
                           " ".join(f"{name}={value}" for name, value in result.counters.items() if value))
             if final:

@@ -46,7 +46,56 @@ module gpf_top_cover
     input slot_t                     pack_slot,
     input sort_item_t [NumLanes-1:0] pack_item,
     input logic       [NumLanes-1:0] pack_pup_valid,
-    input event_cnt_t                pup_frame_cnt
+    input event_cnt_t                pup_frame_cnt,
+
+    input logic     evt_start,
+    input evt_ctx_t evt_ctx,
+
+    input halo_cfg_t halo_cfg,
+    input halo_cnt_t halo_cnt,
+
+    input logic [WordW-1:0] trk_tdata_i,
+    input logic [WordW-1:0] had_tdata_i,
+    input logic [WordW-1:0] em_tdata_i,
+    input logic [WordW-1:0] mu_tdata_i,
+    input logic             trk_tvalid_i,
+    input logic             trk_tready_o,
+    input logic             trk_tuser_i,
+    input logic             had_tvalid_i,
+    input logic             had_tready_o,
+    input logic             had_tuser_i,
+    input logic             em_tvalid_i,
+    input logic             em_tready_o,
+    input logic             em_tuser_i,
+    input logic             mu_tvalid_i,
+    input logic             mu_tready_o,
+    input logic             mu_tuser_i,
+
+    input logic             halo_active_o,
+    input logic             halo_trk_valid_o,
+    input logic             halo_had_valid_o,
+    input logic             halo_em_valid_o,
+    input logic             halo_mu_valid_o,
+    input logic             halo_minus_active_i,
+    input logic [  BxW-1:0] halo_minus_bx_i,
+    input logic             halo_minus_trk_valid_i,
+    input logic [WordW-1:0] halo_minus_trk_data_i,
+    input logic             halo_minus_had_valid_i,
+    input logic [WordW-1:0] halo_minus_had_data_i,
+    input logic             halo_minus_em_valid_i,
+    input logic [WordW-1:0] halo_minus_em_data_i,
+    input logic             halo_minus_mu_valid_i,
+    input logic [WordW-1:0] halo_minus_mu_data_i,
+    input logic             halo_plus_active_i,
+    input logic [  BxW-1:0] halo_plus_bx_i,
+    input logic             halo_plus_trk_valid_i,
+    input logic [WordW-1:0] halo_plus_trk_data_i,
+    input logic             halo_plus_had_valid_i,
+    input logic [WordW-1:0] halo_plus_had_data_i,
+    input logic             halo_plus_em_valid_i,
+    input logic [WordW-1:0] halo_plus_em_data_i,
+    input logic             halo_plus_mu_valid_i,
+    input logic [WordW-1:0] halo_plus_mu_data_i
 );
 
   `include "gpf_assert.svh"
@@ -589,6 +638,296 @@ module gpf_top_cover
   `GPF_COVER(CommitSwitchesConeLimits, take_in_traffic && group_changed[2])
   `GPF_COVER(CommitSwitchesPuppiMedian, take_in_traffic && group_changed[1])
   `GPF_COVER(CommitSwitchesPuppiRms, take_in_traffic && group_changed[0])
+
+  // HALO EXCHANGE
+  // The cadence raises evt_start two cycles after the phase-0 beat is on the
+  // ports, so the input groups are delayed by two cycles to line up their
+  // phase with the event cycle. Sides are written out one by one, because the
+  // cover points of a loop are merged into one count.
+  localparam int unsigned PortDelay = 2;
+  localparam int unsigned Depth = PortDelay + 2;
+  localparam int unsigned CycleW = 8;
+  localparam logic [CycleW-1:0] CycleMax = '1;
+
+  logic [NumSides-1:0]                          side_active;
+  logic [NumSides-1:0][     BxW-1:0]            side_bx;
+  logic [NumSides-1:0][NumLinks-1:0]            side_valid;
+  logic [NumSides-1:0][NumLinks-1:0][WordW-1:0] side_data;
+  logic [   Depth-1:0][NumSides-1:0]            side_active_q;  // n + 1 cycles ago
+  logic [   Depth-1:0][NumSides-1:0][  BxW-1:0] side_bx_q;
+  logic [   Depth-1:0][NumSides-1:0]            side_lane_q;
+  logic [NumSides-1:0][  CycleW-1:0]            run_q;  // cycles since the port rise
+  logic [  CycleW-1:0]                          event_cycle_q;
+  logic [  CycleW-1:0]                          event_cycle;
+  logic [     BxW-1:0]                          expected_bx_q;
+  logic [NumSides-1:0]                          rise_seen_q;  // in phases 0 to 8
+  logic [NumSides-1:0]                          port_rise;
+  logic [NumSides-1:0]                          port_fall;
+  logic [NumSides-1:0]                          phase_rise;  // rise at the phase of event_cycle
+  logic                                         events_seen_q;
+
+  assign side_active = {halo_plus_active_i, halo_minus_active_i};
+  assign side_bx = {halo_plus_bx_i, halo_minus_bx_i};
+  assign side_valid = {
+    {halo_plus_mu_valid_i, halo_plus_em_valid_i, halo_plus_had_valid_i, halo_plus_trk_valid_i},
+    {halo_minus_mu_valid_i, halo_minus_em_valid_i, halo_minus_had_valid_i, halo_minus_trk_valid_i}
+  };
+  assign side_data = {
+    {halo_plus_mu_data_i, halo_plus_em_data_i, halo_plus_had_data_i, halo_plus_trk_data_i},
+    {halo_minus_mu_data_i, halo_minus_em_data_i, halo_minus_had_data_i, halo_minus_trk_data_i}
+  };
+  assign event_cycle = evt_start ? '0 : event_cycle_q;
+  assign port_rise = side_active & ~side_active_q[0];
+  assign port_fall = ~side_active & side_active_q[0];
+  assign phase_rise = side_active_q[PortDelay-1] & ~side_active_q[PortDelay];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_active_q <= '0;
+      side_bx_q     <= '0;
+      side_lane_q   <= '0;
+      run_q         <= '0;
+      event_cycle_q <= CycleMax;
+      expected_bx_q <= '0;
+      rise_seen_q   <= '0;
+      events_seen_q <= 1'b0;
+    end else begin
+      side_active_q <= {side_active_q[Depth-2:0], side_active};
+      side_bx_q <= {side_bx_q[Depth-2:0], side_bx};
+      side_lane_q <= {
+        side_lane_q[Depth-2:0], {side_valid[SidePlus] != '0, side_valid[SideMinus] != '0}
+      };
+      event_cycle_q <= event_cycle == CycleMax ? CycleMax : event_cycle + 1'b1;
+      if (evt_start) begin
+        expected_bx_q <= evt_ctx.bx;
+        events_seen_q <= 1'b1;
+      end
+      for (int side = 0; side < NumSides; side++) begin
+        if (port_rise[side]) run_q[side] <= CycleW'(1);
+        else if (side_active[side] && run_q[side] != CycleMax) run_q[side] <= run_q[side] + 1'b1;
+        if (evt_start) rise_seen_q[side] <= phase_rise[side];
+        else if (event_cycle <= CycleW'(HaloWindowLast) && phase_rise[side])
+          rise_seen_q[side] <= 1'b1;
+      end
+    end
+  end
+
+  // Rise of the active bit by the receiver's phase
+  logic [NumSides-1:0] rise_at_phase0;
+  logic [NumSides-1:0] rise_at_last_open;
+  logic [NumSides-1:0] rise_after_window;
+  logic [NumSides-1:0] rise_before_phase0;
+
+  assign rise_at_phase0 = {NumSides{evt_start}} & phase_rise;
+  assign rise_at_last_open = {NumSides{event_cycle == CycleW'(HaloWindowLast)}} & phase_rise;
+  assign rise_after_window = {NumSides{event_cycle == CycleW'(HaloWindowLast + 1)}} & phase_rise;
+  assign rise_before_phase0 = {NumSides{evt_start}} & side_active_q[PortDelay] & ~side_active_q[PortDelay+1];
+
+  `GPF_COVER(HaloMinusRiseAtPhase0, rise_at_phase0[SideMinus])
+  `GPF_COVER(HaloMinusRiseAtPhase8, rise_at_last_open[SideMinus])
+  `GPF_COVER(HaloMinusRiseAtPhase9, rise_after_window[SideMinus])
+  `GPF_COVER(HaloMinusRiseBeforePhase0, rise_before_phase0[SideMinus])
+  `GPF_COVER(HaloPlusRiseAtPhase0, rise_at_phase0[SidePlus])
+  `GPF_COVER(HaloPlusRiseAtPhase8, rise_at_last_open[SidePlus])
+  `GPF_COVER(HaloPlusRiseAtPhase9, rise_after_window[SidePlus])
+  `GPF_COVER(HaloPlusRiseBeforePhase0, rise_before_phase0[SidePlus])
+
+  // Window outcomes seen at the ports
+  logic [NumSides-1:0] window_without_rise;
+  logic [NumSides-1:0] crossing_mismatch;
+  logic [NumSides-1:0] cut_short;
+
+  assign window_without_rise = {NumSides{events_seen_q && event_cycle == CycleW'(HaloWindowLast + 1)}}
+      & ~rise_seen_q;
+  always_comb begin
+    for (int side = 0; side < NumSides; side++) begin
+      crossing_mismatch[side] = phase_rise[side] && event_cycle <= CycleW'(HaloWindowLast)
+          && (evt_start || !rise_seen_q[side]) && side_bx_q[PortDelay-1][side] != (evt_start ? evt_ctx.bx : expected_bx_q);
+    end
+  end
+  always_comb begin
+    for (int side = 0; side < NumSides; side++) begin
+      cut_short[side] = port_fall[side] && run_q[side] < CycleW'(HaloActiveCycles);
+    end
+  end
+
+  `GPF_COVER(HaloMinusWithoutRise, window_without_rise[SideMinus])
+  `GPF_COVER(HaloMinusCrossingMismatch, crossing_mismatch[SideMinus])
+  `GPF_COVER(HaloMinusActiveCutShort, cut_short[SideMinus])
+  `GPF_COVER(HaloPlusWithoutRise, window_without_rise[SidePlus])
+  `GPF_COVER(HaloPlusCrossingMismatch, crossing_mismatch[SidePlus])
+  `GPF_COVER(HaloPlusActiveCutShort, cut_short[SidePlus])
+  `GPF_COVER(HaloMinusFlaggedFrame, header_word && header.halo_minus)
+  `GPF_COVER(HaloPlusFlaggedFrame, header_word && header.halo_plus)
+
+  // A leading neighbour's first object at phase 1, the earliest a sender can send after its rise at phase 0
+  logic [NumSides-1:0] early_object;
+
+  assign early_object = {NumSides{event_cycle == CycleW'(1)}} & side_lane_q[PortDelay-1]
+      & side_active_q[PortDelay] & ~side_active_q[PortDelay+1];
+
+  `GPF_COVER(HaloMinusObjectAtPhase1, early_object[SideMinus])
+  `GPF_COVER(HaloPlusObjectAtPhase1, early_object[SidePlus])
+
+  // One link object and both exchange objects of one class in one port cycle
+  logic [NumLinks-1:0] link_object;
+  logic                three_writes;
+
+  assign link_object = {
+    mu_tvalid_i && mu_tready_o && !mu_tuser_i,
+    em_tvalid_i && em_tready_o && !em_tuser_i,
+    had_tvalid_i && had_tready_o && !had_tuser_i,
+    trk_tvalid_i && trk_tready_o && !trk_tuser_i
+  };
+  assign three_writes = (link_object & side_valid[SideMinus] & side_valid[SidePlus]) != '0;
+
+  `GPF_COVER(HaloThreeWritesOneCycle, three_writes)
+
+  // Objects placed by the active geometry, as the receiver does
+  typedef struct packed {
+    logic placed;
+    logic core;
+    logic minus_halo;  // local phi below the core
+    logic plus_halo;  // local phi above the core
+    logic wrapped_down;
+    logic wrapped_up;
+  } place_t;
+
+  function automatic place_t place_word(logic [WordW-1:0] word, cfg_t geometry);
+    place_t place;
+    int eta;
+    int phi_diff;
+    int phi;
+    int eta_half;
+    int phi_half;
+
+    eta = int'($signed(word[27:16])) - int'(geometry.center_eta);
+    phi_diff = int'($signed(word[38:28])) - int'(geometry.center_phi);
+    phi = phi_diff >= PhiHalfTurn ? phi_diff - PhiTurn
+        : phi_diff < -PhiHalfTurn ? phi_diff + PhiTurn : phi_diff;
+    eta_half = int'(geometry.core_eta_half) + int'(geometry.halo_eta);
+    phi_half = int'(geometry.core_phi_half) + int'(geometry.halo_phi);
+    place.placed = eta >= -eta_half && eta < eta_half && phi >= -phi_half && phi < phi_half
+        && eta >= -512 && eta <= 511 && phi >= -512 && phi <= 511;
+    place.core = place.placed && eta >= -int'(geometry.core_eta_half)
+        && eta < int'(geometry.core_eta_half) && phi >= -int'(geometry.core_phi_half)
+        && phi < int'(geometry.core_phi_half);
+    place.minus_halo = place.placed && phi < -int'(geometry.core_phi_half);
+    place.plus_halo = place.placed && phi >= int'(geometry.core_phi_half);
+    place.wrapped_down = place.placed && phi_diff >= PhiHalfTurn;
+    place.wrapped_up = place.placed && phi_diff < -PhiHalfTurn;
+    return place;
+  endfunction
+
+  logic [NumSides-1:0][NumLinks-1:0] object_core;
+  logic [NumSides-1:0][NumLinks-1:0] object_outside;
+  logic [NumSides-1:0][NumLinks-1:0] object_wrapped_down;
+  logic [NumSides-1:0][NumLinks-1:0] object_wrapped_up;
+
+  always_comb begin
+    for (int side = 0; side < NumSides; side++) begin
+      for (int lane = 0; lane < NumLinks; lane++) begin
+        place_t place;
+
+        place = place_word(side_data[side][lane], active_q);
+        object_outside[side][lane] = side_valid[side][lane] && !place.placed;
+        object_core[side][lane] = side_valid[side][lane] && place.core;
+        object_wrapped_down[side][lane] = side_valid[side][lane] && place.wrapped_down;
+        object_wrapped_up[side][lane] = side_valid[side][lane] && place.wrapped_up;
+      end
+    end
+  end
+
+  logic in_window;
+
+  assign in_window = (side_active & rise_seen_q) != '0;
+
+  `GPF_COVER(HaloObjectInCore, in_window && object_core != '0)
+  `GPF_COVER(HaloObjectOutsideRegion, in_window && object_outside != '0)
+  `GPF_COVER(HaloObjectWrappedFromPlusPi, object_wrapped_down != '0)
+  `GPF_COVER(HaloObjectWrappedFromMinusPi, object_wrapped_up != '0)
+
+  // Traffic of the exchange around other cases
+  logic exchange_busy;
+
+  assign exchange_busy = side_active != '0;
+
+  logic output_lane_valid;
+  logic hadronic_alone_missing;
+
+  assign output_lane_valid = halo_trk_valid_o || halo_had_valid_o || halo_em_valid_o
+      || halo_mu_valid_o;
+  assign hadronic_alone_missing = rx_cnt[LinkHad].missing && !rx_cnt[LinkTrk].missing
+      && !rx_cnt[LinkEm].missing && !rx_cnt[LinkMu].missing;
+
+  `GPF_COVER(CommitSwitchesRegionWithExchange,
+             take_in_traffic && group_changed[12] && exchange_busy)
+  `GPF_COVER(HadronicMissingWithExchange, hadronic_alone_missing && exchange_busy)
+  `GPF_COVER(HaloFullTraffic,
+             link_object == '1 && side_active == '1 && halo_active_o && output_lane_valid)
+
+  // Enables of the exchange, switched as the geometry is
+  halo_cfg_t halo_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halo_active_q <= halo_cfg_default();
+    end else if (commit_take || commit_now) begin
+      halo_active_q <= halo_cfg;
+    end
+  end
+
+  logic receive_disabled;
+  logic receive_enabled;
+
+  assign receive_disabled = (halo_active_q.rx_minus && !halo_cfg.rx_minus)
+      || (halo_active_q.rx_plus && !halo_cfg.rx_plus);
+  assign receive_enabled = (!halo_active_q.rx_minus && halo_cfg.rx_minus)
+      || (!halo_active_q.rx_plus && halo_cfg.rx_plus);
+
+  `GPF_COVER(CommitDisablesReceiveSide, take_in_traffic && receive_disabled)
+  `GPF_COVER(CommitEnablesReceiveSide, take_in_traffic && receive_enabled)
+  `GPF_COVER(CommitSwitchesSendEnable, take_in_traffic && halo_active_q.send != halo_cfg.send)
+
+  // Link object beats in the phi halo of an enabled side
+  logic [NumLinks-1:0][WordW-1:0] link_data;
+  logic                           link_in_enabled_halo;
+
+  assign link_data = {mu_tdata_i, em_tdata_i, had_tdata_i, trk_tdata_i};
+
+  always_comb begin
+    link_in_enabled_halo = 1'b0;
+    // The muon link is left out, because its vertex word carries no position
+    for (int link = 0; link < LinkMu; link++) begin
+      place_t place;
+
+      place = place_word(link_data[link], active_q);
+      if (link_object[link] && ((halo_active_q.rx_minus && place.minus_halo)
+          || (halo_active_q.rx_plus && place.plus_halo))) begin
+        link_in_enabled_halo = 1'b1;
+      end
+    end
+  end
+
+  `GPF_COVER(LinkObjectInEnabledHalo, link_in_enabled_halo)
+  `GPF_COVER(HaloLateBeatCounted, halo_cnt.late != '0)
+  `GPF_COVER(HaloStoreLoss, halo_cnt.lost != '0)
+
+  // Reset of this instance while a side is open and its own group is sending. These two flops
+  // have no reset, because they carry the state across it, and start from their initial values.
+  logic open_now;
+  logic open_before_q = 1'b0;
+  logic reset_while_open_q = 1'b0;
+
+  assign open_now = rst_ni && (side_active & rise_seen_q) != '0 && halo_active_o;
+
+  always_ff @(posedge clk_i) begin
+    open_before_q <= open_now;
+    if (!rst_ni) reset_while_open_q <= reset_while_open_q || open_before_q;
+    else reset_while_open_q <= 1'b0;
+  end
+
+  `GPF_COVER(HaloResetWhileSideOpen, reset_while_open_q)
 
 endmodule
 

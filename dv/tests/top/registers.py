@@ -26,6 +26,7 @@ REG = {
     "ELE_TAG": 0x080,
     "RES_K": 0x084,
     "PUPPI_R2": 0x088,
+    "HALO_CTRL": 0x08C,
     "PUP_SUPPRESS": 0x0B0,
     "PUP_THR_HADRON": 0x0B4,
     "PUP_THR_ELECTRON": 0x0B8,
@@ -47,6 +48,8 @@ LINK_COUNTERS = ("BX_MISMATCH", "TRUNCATED", "OVERLONG", "MISSING", "FRAMING", "
 EVENT_COUNTERS = ("EVENTS", "FRAMES", "FRAMES_DROPPED", "LOCK_LOST", "VERTEX_MISSING", "APB_ERRORS", "CAND_BUILT",
                   "CAND_SUPPRESSED", "CAND_TRUNCATED", "CAND_EMITTED", "PUP_FRAMES", "PUP_FRAMES_DROPPED",
                   "PUP_CAND_EMITTED", "PUP_CAND_TRUNCATED", "PUP_CAND_SUPPRESSED")
+HALO_COUNTERS = ("HALO_MINUS_FLAGGED", "HALO_MINUS_STORED", "HALO_MINUS_DISCARDED", "HALO_PLUS_FLAGGED",
+                 "HALO_PLUS_STORED", "HALO_PLUS_DISCARDED", "HALO_SENT", "HALO_LATE")
 
 COUNTERS = {}
 for link, prefix in enumerate(LINKS):
@@ -54,6 +57,8 @@ for link, prefix in enumerate(LINKS):
         COUNTERS[f"{prefix.upper()}_{name}"] = 0x200 + 0x40 * link + 4 * index
 for index, name in enumerate(EVENT_COUNTERS):
     COUNTERS[name] = 0x300 + 4 * index
+for index, name in enumerate(HALO_COUNTERS):
+    COUNTERS[name] = 0x340 + 4 * index
 
 
 def region_center(eta, phi):
@@ -70,3 +75,7 @@ def region_halo(eta, phi):
 
 def pup_suppress(weight_threshold):
     return (weight_threshold & 0x1FF) << 16
+
+
+def halo_ctrl(send=False, minus=False, plus=False):
+    return int(send) | int(minus) << 1 | int(plus) << 2
