@@ -23,6 +23,7 @@ cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 CHECKERS = {
     "gpf_link_rx.sv": REPO / "dv" / "tests" / "checks" / "gpf_link_rx_checks.sv",
     "gpf_regs.sv": REPO / "dv" / "tests" / "checks" / "gpf_regs_checks.sv",
+    "gpf_store_slots.sv": REPO / "dv" / "tests" / "checks" / "gpf_store_slots_checks.sv",
 }
 
 

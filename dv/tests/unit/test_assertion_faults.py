@@ -1,3 +1,4 @@
+import random
 import re
 import shutil
 from pathlib import Path
@@ -15,6 +16,14 @@ HERE = Path(__file__).parent
 FRONT_RTL = ["gpf_pkg.sv", "gpf_cadence.sv", "gpf_link_rx.sv"]
 REGS_RTL = ["gpf_pkg.sv", "gpf_counter.sv", "gpf_regs.sv"]
 REGS_TESTS = ["shadow_write_after_commit", "event_after_immediate_commit"]
+SLOTS_RTL = ["gpf_pkg.sv", "gpf_store_slots.sv"]
+SLOTS_CAPACITY = 4
+
+# The allocator runs as the top level without a testbench, so its inputs start
+# at zero. A random start could give clk_i and rst_ni high at time 0 and fire
+# the unit's assertions on that first edge.
+SLOTS_BUILD = {"toplevel": "gpf_store_slots", "parameters": {"Capacity": SLOTS_CAPACITY},
+               "random_init": False}
 ERROR_LIMIT = 1000
 
 # Every link takes its headers and objects in the same cycles, so all four report together
@@ -55,6 +64,55 @@ IMMEDIATE_FAULT = (
     "assign event_active = (in_flight_q != '0) | evt_start_i;",
     "assign event_active = (in_flight_q == '0) | evt_start_i;",
 )
+
+# Store slot faults, each with the check of gpf_store_slots_checks that must fire
+SLOTS_FAULTS = {
+    # Plus reports the slot of minus
+    "WriteSlotsDistinct": (
+        "side_slot_o[side]  = bank_side_slot[side_parity_i[side]][side];",
+        "side_slot_o[side]  = bank_side_slot[side_parity_i[side]][0];",
+    ),
+    # The exchange end ignores the link end and writes over the top link object
+    "ExchangeOffLink": (
+        "if (link_count != top) begin",
+        "if (top != '0) begin",
+    ),
+    # The link slot is one below the link end
+    "LinkInArrivalOrder": (
+        "link_slot_o  = StoreSlotW'(link_count_q[link_parity_i]);",
+        "link_slot_o  = StoreSlotW'(link_count_q[link_parity_i] - 1'b1);",
+    ),
+    # A link write leaves its slot marked empty
+    "LinkSlotsHeld": (
+        "source_d[bank][StoreSlotW'(link_count)] = SourceLink;",
+        "source_d[bank][StoreSlotW'(link_count)] = SourceEmpty;",
+    ),
+    # An exchange object lost to a link object is not reported
+    "SideBalance": (
+        "bank_lost[bank][taken] = 1'b1;",
+        "bank_lost[bank][taken] = 1'b0;",
+    ),
+    # The side count keeps an object lost to a link object
+    "SideCountHeld": (
+        "side_count_d[bank][taken] = side_count_d[bank][taken] - 1'b1;",
+        "side_count_d[bank][taken] = side_count_d[bank][taken];",
+    ),
+    # A clear leaves the sources of the bank
+    "SourceEnds": (
+        "source_q[bank]     <= '0;\n        end else begin",
+        "source_q[bank]     <= source_q[bank];\n        end else begin",
+    ),
+    # An exchange object is written one slot above the exchange end
+    "ExchangeFromTop": (
+        "bank_side_slot[bank][side] = StoreSlotW'(top);",
+        "bank_side_slot[bank][side] = StoreSlotW'(top + 1'b1);",
+    ),
+    # An exchange object without a free slot is dropped without a report
+    "WriteOutcome": (
+        "bank_full[bank][side] = 1'b1;",
+        "bank_full[bank][side] = 1'b0;",
+    ),
+}
 
 
 # FRONT STIMULUS
@@ -142,6 +200,60 @@ async def event_after_immediate_commit(dut):
     await idle(dut, 4)
 
 
+# STORE SLOT STIMULUS
+# Events of both parities overlap as in the regionizer. The bank of the new
+# event is cleared with no write into it, and its link writes stop at the
+# capacity. Exchange writes come first, last or throughout, so the ends meet
+# and link objects take exchange slots.
+SLOT_EVENTS = 60
+SLOT_EVENT_CYCLES = 10
+
+
+@cocotb.test()
+async def slot_events(dut):
+    rng = random.Random(0x5107)
+    for name in ("clear_i", "link_write_i", "link_parity_i", "side_write_i", "side_parity_i"):
+        getattr(dut, name).value = 0
+    await arm_reset(dut)
+    start_clock(dut.clk_i)
+    cocotb.start_soon(watchdog(dut.clk_i, 2 * SLOT_EVENTS * SLOT_EVENT_CYCLES))
+    for _ in range(4):
+        await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await RisingEdge(dut.clk_i)
+
+    links = [0, 0]
+    for event in range(SLOT_EVENTS):
+        parity = event % 2
+        order = event % 3  # exchange first, links first, mixed
+        links[parity] = 0
+        for cycle in range(SLOT_EVENT_CYCLES):
+            clear = cycle == 0
+            late = cycle >= SLOT_EVENT_CYCLES // 2
+            link_rate = (0.9 if late else 0.0, 0.0 if late else 0.9, 0.4)[order]
+            bank = parity if rng.random() < 0.85 else 1 - parity
+            link = links[bank] < SLOTS_CAPACITY and rng.random() < link_rate
+            if clear and bank == parity:
+                link = False
+            links[bank] += link
+            sides, side_parity = 0, 0
+            for side in range(2):
+                side_bank = parity if rng.random() < 0.85 else 1 - parity
+                if rng.random() < 0.6 and not (clear and side_bank == parity):
+                    sides |= 1 << side
+                    side_parity |= side_bank << side
+            dut.clear_i.value = (1 << parity) if clear else 0
+            dut.link_write_i.value = int(link)
+            dut.link_parity_i.value = bank
+            dut.side_write_i.value = sides
+            dut.side_parity_i.value = side_parity
+            await RisingEdge(dut.clk_i)
+    dut.clear_i.value = 0
+    dut.link_write_i.value = 0
+    dut.side_write_i.value = 0
+    await RisingEdge(dut.clk_i)
+
+
 # FAULTED COPIES
 def faulted_copy(folder, fault):
     path, old, new = fault
@@ -181,6 +293,24 @@ def first_failures(folder, capfd, fault, name, toplevel, rtl_files, testcase):
     assert failed, "the faulted run stopped without an assertion message"
     first = min(time for time, _ in failed)
     return [name for time, name in failed if time == first]
+
+
+def slot_failures(folder, capfd, check):
+    """Names of every assertion that fails on the store slot stimulus with the fault of check."""
+    old, new = SLOTS_FAULTS[check]
+    rtl = faulted_copy(folder, ("rtl/gpf_store_slots.sv", old, new))
+    with pytest.raises(AssertionError, match="stopped"):
+        run_cocotb(
+            name=f"faults/slots_{check}",
+            test_module="test_assertion_faults",
+            filelist=None,
+            sources=[rtl / file for file in SLOTS_RTL],
+            includes=[rtl / "include"],
+            **SLOTS_BUILD,
+            testcase="slot_events",
+            plusargs=[f"+verilator+error+limit+{ERROR_LIMIT}"],
+        )
+    return {name for _, name in failed_assertions(capfd.readouterr().out)}
 
 
 @pytest.fixture
@@ -232,3 +362,20 @@ def test_event_config_fires_without_immediate_commit(tmp_path, capfd, no_coverag
     first = first_failures(tmp_path, capfd, IMMEDIATE_FAULT, "event_config", "tb_regs", REGS_RTL,
                            "event_after_immediate_commit")
     assert first == ["tb_regs.u_regs.u_checks.EventConfigAtStart"], first
+
+
+def test_store_slots_passes_unmodified():
+    run_cocotb(
+        name="slots/gpf_store_slots",
+        test_module="test_assertion_faults",
+        filelist=None,
+        sources=[f"rtl/{file}" for file in SLOTS_RTL],
+        **SLOTS_BUILD,
+        testcase="slot_events",
+    )
+
+
+@pytest.mark.parametrize("check", list(SLOTS_FAULTS))
+def test_store_slots_check_fires(tmp_path, capfd, no_coverage, check):
+    failed = slot_failures(tmp_path, capfd, check)
+    assert f"gpf_store_slots.u_checks.{check}" in failed, sorted(failed)
