@@ -328,3 +328,89 @@ the time of the review.
      - Remove the block's results before a run, or make the flow files
        dependencies of the first step. Fixed (layout notes, Laying out a unit).
      - ``make pnr BLOCK=gpf_sorter`` (report ``2_floorplan_final.rpt``)
+
+Halo exchange
+-------------
+
+The plan for the halo exchange between neighbouring instances was reviewed in
+the same way before its RTL, which added H1 to H6. The test names are those of
+the single-instance halo tests (``test_top_halo``) and of the three-instance
+ring (``test_top_ring``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - The first plan sent with a delay of 3 cycles and let one instance run
+       up to 8 cycles behind the other. A lag seen from one instance of a
+       pair is a lead seen from the other, so the active bit of one of them
+       always rises outside its neighbour's window and that side never takes
+       the marker.
+     - high
+     - A contract that is the same in both directions: phase 0 of neighbours
+       within 4 cycles, a send delay of 4, and a receive window at phases 0
+       to 8.
+     - ``test_top_halo`` ``halo_active_rise`` (a rise at phases 0 and 8 opens
+       the side, a rise at phase 9 or one cycle before phase 0 flags it, on
+       each side)
+   * - H2
+     - With no skew, objects of the neighbour's event k+1 reach the port while
+       the side's event k is still open, and objects of crossing k+1 are
+       stored in event k.
+     - high
+     - The active bit is high for exactly 40 cycles from the sender's phase
+       4, only beats taken by phase 39 are sent, and the side closes on the
+       fall or at phase 48 at the latest.
+     - ``test_top_halo`` ``halo_back_to_back_full`` (full events back to
+       back with the exchange on, and one side disabled by a commit at event
+       k+1)
+   * - H3
+     - A commit changes the geometry. A link takes it with its header at
+       phase 7, but the halo clusters of a leading neighbour arrive at phases
+       1 to 7 and would be located with the old geometry. With the hadronic
+       link missing they would have no geometry at all.
+     - high
+     - The receive unit takes the event's geometry at phase 0 with the
+       commit token, and the links apply the receive enables together with
+       the geometry they take at their header.
+     - ``test_top_halo`` ``halo_geometry_mid_run`` (geometry and enables
+       rewritten during traffic with a leading neighbour, and events without
+       a hadronic header)
+   * - H4
+     - With stores filled in arrival order, exchange muons that arrive before
+       the core muons fill the 4-entry store and push out a core muon. Its
+       track then leaves as a charged hadron.
+     - high
+     - Link objects fill a store from slot 0 and exchange objects from the
+       top. Where the two ends meet, a link object takes the slot and the
+       exchange object is discarded.
+     - ``test_top_halo`` ``halo_store_ends_meet`` (a full muon store with the
+       core muons after the exchange muons, and the two ends of the track
+       store meeting), ``test_top_halo`` ``halo_full_occupancy_1000``, the
+       store slot proof (``make formal``, ``store_slots_prove``)
+   * - H5
+     - A tie in dR squared between a core cluster and a halo cluster goes to
+       the lower slot. The slots differ between an instance fed by the links
+       and one fed by the exchange, so the planned physics comparison would
+       fail on a correct design.
+     - medium
+     - The physics comparison leaves out every event with a tie that involves
+       an exchange object, and every event with a store past its capacity.
+     - ``test_top_ring`` ``ring_middle_lags_by_4`` and
+       ``ring_middle_leads_by_4`` (the physics comparison of the ring)
+   * - H6
+     - A neighbour reset in mid-event silently loses the rest of its objects.
+       Its output group also falls asynchronously, between the clock edges of
+       the receiving instance.
+     - medium
+     - An active bit that falls fewer than 40 cycles after its rise flags the
+       side and counts it. The output group is reset synchronously through
+       the reset synchronizer wrapper.
+     - ``test_top_ring`` ``ring_neighbour_reset_mid_event``,
+       ``test_top_halo`` ``halo_active_cut_short``
