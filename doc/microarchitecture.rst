@@ -239,8 +239,8 @@ Outputs:
 
 - the track stream ``trk_slot_o`` (``slot_t``), ``trk_o`` (``local_track_t``)
   and ``desc_o`` (``evt_desc_t`` with ``bx``, ``flags``, ``vtx_missing``,
-  ``commit`` and ``set``), slot s in event cycle 66 + s, valid when s is below
-  the stored count,
+  ``commit`` and ``set``), slot s in event cycle 66 + s, valid when slot s
+  holds a track,
 - the read side of the bank, stable in event cycles 65 to 97: ``had_o``,
   ``had_valid_o``, ``em_o``, ``em_valid_o``, ``mu_o``, ``mu_valid_o``,
   ``vtx_z0_o``, ``vtx_valid_o``,
@@ -261,7 +261,7 @@ The cluster, muon and vertex banks stay register arrays, because the linkers
 read every entry of the read bank in parallel. In event cycle 63 the unit
 registers one select bit per bank and slot, set for the stored entries of the
 bank that is about to be read. Each read-side bit is then an AND-OR of the two
-bank flops, entries past the count read zero, and one output register stage
+bank flops, empty slots read zero, and one output register stage
 follows, so the read side shows the bank from event cycle 65. The age counters
 give cycle 63 even when the next event never starts after a loss of lock, and
 the read side then holds. Otherwise it holds until the select of the next event
@@ -316,6 +316,22 @@ gpf_regs
    * - ``pup_event_cnt_i``
      - ``event_cnt_t``
      - Frame counts of the PUPPI framer
+   * - ``halo_cfg_o``
+     - ``halo_cfg_t``
+     - Shadow of ``HALO_CTRL``
+   * - ``halo_rx_cnt_i``, ``halo_cnt_i``
+     - ``halo_rx_cnt_t [NumSides-1:0]``, ``halo_cnt_t``
+     - Halo counter increments of the receive units and the regionizer
+
+The address decode works on pages (``paddr_i[11:8]``) and words
+(``paddr_i[7:2]``). The shadow words of page 0 are contiguous from 0x040 to
+0x0C4, so a word is a shadow word by its range alone. Same-shape words share
+one branch: the ``THR_*`` and ``PUP_THR_*`` words index ``pt_threshold`` by
+their offset from the first word of the group, in the order of
+``pt_class_e``, and the PUPPI band and resolution tables index by the low
+address bits. Each branch of the read multiplexer gives the register image,
+the strobed bytes are merged into it once, and the write decode loads the
+fields back from the merged word.
 
 The block counts events in flight (``evt_start_i`` up, ``frame_done_i`` down).
 ``commit_now_o`` pulses when a commit is pending, no event is in flight and
@@ -686,8 +702,9 @@ to a store has the same latency. A link beat taken in port cycle ``t`` is
 written to its store in cycle ``t + 5`` (stage A, stage B, the receiver's
 object register, the two locate stages), and an exchange beat taken in port
 cycle ``t`` is written in cycle ``t + 5`` as well (input register, window
-stage, object register, the two locate stages). At the window stage and at the
-regionizer's locate input, the event cycle of a beat equals its phase.
+stage, object register, the two locate stages). At the window stage the event
+cycle of a beat equals its phase, and at the regionizer's locate input it is
+the phase plus one.
 
 .. code-block:: text
 
@@ -737,7 +754,40 @@ expected crossing number of the event are taken in event cycle 0 (with a
 bypass, because the window stage already holds the beat of phase 0). The
 object register feeds four ``gpf_regionizer_locate`` units, whose geometry
 loads in event cycle 0 of the token's event, or on ``commit_now_i``, so a beat
-of phase 0 is the first located with it.
+of phase 0 is the first located with it. The locate units get the send enables
+tied to 0, and their ``send_o`` is left open.
+
+.. list-table:: Stages of a beat of port cycle ``t``
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - ``t + 1``
+     - Input register, active and valid bits reset
+   * - ``t + 2``
+     - Window stage, event cycle equal to the phase
+   * - ``t + 3``
+     - Object register at the locate inputs
+   * - ``t + 5``
+     - ``obj_o``, the locate output flops gated by ``inside_o && !core_o``
+   * - ``t + 6``
+     - ``cnt_o.discarded`` for every lane beat of port cycle ``t``
+
+Beats refused at the window stage wait three cycles for the located beats of
+the same port cycle before they are counted, so one cycle never counts more
+than four beats.
+
+An event cycle counter starts at ``evt_start_i`` and stops at 63. The side's
+event closes at event cycle 48 in any case, on the next ``evt_start_i`` or on
+the counter after a loss of lock. Its flag is final there and reaches
+``flag_o`` two registers later, in event cycle 50, with the ``flagged``
+pulse in the same cycle. After a loss of lock the enable of the latest event
+stays in force until the next start, so beats of that time are counted as
+discarded when it was set.
+
+The held enable resets to 0, which keeps the side disabled after a reset until
+a token event or ``commit_now_i`` loads the enable again. An event cut by a
+reset of the unit is not reported.
 
 gpf_regionizer_locate
 ^^^^^^^^^^^^^^^^^^^^^
@@ -751,6 +801,18 @@ also takes ``halo_cfg_t`` with the geometry. Its second stage clears
 and its first stage drives ``send_o`` without a register: the object is
 inside the region and in the send band of the phi core, and the link's
 ``send`` enable is set. The receive units tie the enables to 0.
+
+The second-stage copies cost one flop per geometry bit, but they keep the link
+path exactly as before. A link never presents an object in a load cycle. A
+header accept takes the object slot of its own cycle. The load one cycle after
+``settle`` (event cycle 13) meets no object either, because a link without a
+header of the new event is closed for the previous one from phase 12 on. Also,
+``commit_now_i`` comes only while no event is in flight.
+
+``send_o`` is one subtraction with the wrap and a set of compares after the
+receiver's object register, and the send tap registers it at once. The inner
+edge of the send band (``core_phi_half - halo_phi``) is formed at the load.
+It is negative when the band covers the whole core.
 
 gpf_store_slots
 ^^^^^^^^^^^^^^^
@@ -794,6 +856,32 @@ two exchange writes a cycle, each with its own parity, and clears a bank on
 The outputs of the cycle are combinational, because the data arrays write in
 the same cycle. ``source_o`` and ``side_count_o`` come from flops.
 
+Each bank holds the link count ``L``, the lowest exchange slot ``C - X`` and
+a count per side. Applying the link write first and then the two sides gives
+a chain of small compares and 6-bit increments, and the slot of each write
+comes straight from it. The side lost to a link write is read from the source
+of slot ``L``. The source codes are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Slot
+   * - 0
+     - Empty
+   * - 1
+     - Link object
+   * - 2
+     - Minus object
+   * - 3
+     - Plus object
+
+Bit 1 marks an exchange object, and bit 0 then gives its side. A write in the
+cycle that clears its bank is not allowed (``NoWriteAtClear``), and the
+regionizer never produces one. The unit checks its own layout with
+assertions: link slots below ``L``, exchange slots from ``C - X`` up, empty
+slots between them, and counts that match the sources.
+
 gpf_regionizer
 ^^^^^^^^^^^^^^
 
@@ -802,25 +890,54 @@ New ports: ``halo_cfg_i`` (``halo_cfg_t``), ``xobj_i``
 ``halo_o`` (``halo_group_t``, the output group) and ``halo_cnt_o``
 (``halo_cnt_t``).
 
-The stores take their slots from four ``gpf_store_slots``. The cluster and
-muon arrays take three writes a cycle. The link tracks stay in their
-``gpf_ram_1r1w`` of 64 words, and the exchange tracks of each side have one of
-their own, addressed like it, because a register-file macro takes one write a
-cycle. The stream reads all three at the slot's address and picks the word by
-the slot's source, registered at the swap with the occupancy of the bank. The
-read side of the clusters and muons takes its select bits from the sources.
+The stores take their slots from four ``gpf_store_slots`` (capacities 32, 24,
+16 and 4). The cluster and muon arrays take three writes a cycle: the link
+object and one object of each side. An exchange entry has ``core`` at 0, the
+local eta and phi of the receiver, and its other fields from the word in the
+link format of its class. The link tracks stay in their ``gpf_ram_1r1w`` of 64
+words, and the exchange tracks of each side have one of their own, addressed
+``{parity, slot}`` like it, because a register-file macro takes one write a
+cycle. All three gate address and data to zero between writes. The stream
+reads all three at the slot's address. The track sources of the bank are
+copied into a shift register at the swap, and the head picks the word in the
+output stage, so an empty slot streams with ``trk_valid_o`` low. The read side
+of the clusters and muons takes its select bits from the sources, with the
+same timing as before.
 
-The send tap works on the locate inputs. An event cycle counter starts with
-``evt_start``, and the event's ``send`` enable is taken with the token at
-``evt_start`` (or by ``commit_now_i``). In event cycles 1 to 40 the active bit
-is set, and an object of the latest event's parity with ``send_o`` is sent,
-so the output register shows it four cycles after its port beat. The same
-object outside those cycles, or of an older event, counts as late. The output
-register is reset synchronously by ``gpf_reset_sync``. ``halo_cnt_o`` gives
-the sent and late counts of every cycle, the lost count of every cycle
-(``side_full_o`` and ``lost_o`` of all four stores), and the stored count of
-each side over the four stores of the bank selected in event cycle 63, in
-event cycle 64.
+The send tap sits in ``gpf_regionizer_send`` and works on the locate inputs,
+where a link object of phase ``d`` is in event cycle ``d + 1``. An event cycle
+counter starts with ``evt_start``, and the event's ``send`` enable is taken
+with the token at ``evt_start`` (or by ``commit_now_i``). In event cycles 1 to
+40 the active bit is set with the latest event's ``bx``, and an object (not
+the vertex) of the latest event's parity with ``send_o`` is sent on the lane
+of its class with its link word. The output register shows it four cycles
+after its port beat, and the active bit in port cycles ``P + 4`` to
+``P + 43``. The same object outside those cycles, or of an older event,
+counts as late.
+
+The output register is reset synchronously through ``gpf_reset_sync``. Every
+input of it is gated by flops under the asynchronous reset, so the group is
+also low from the first edge after ``rst_ni`` falls, before the synchronous
+reset arrives.
+
+``halo_cnt_o`` comes from flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Cycle
+     - Content
+   * - ``sent``, ``late``
+     - One cycle after the locate input, with the group
+     - Objects sent and late beats of that cycle (0 to 4)
+   * - ``lost``
+     - One cycle after the store write
+     - ``side_full_o`` and ``lost_o`` of the four stores, per side (0 to 8)
+   * - ``stored``
+     - Event cycle 64, zero otherwise
+     - Exchange objects per side in the four stores of the bank selected in
+       event cycle 63
 
 gpf_framer
 ^^^^^^^^^^
@@ -832,6 +949,16 @@ queue of four entries and writes the oldest into bits 54 and 55 of the header
 of the next frame, written or dropped. Four entries cover the events from the
 report of event k to its frame (k to k + 3).
 
+The queue is pushed on ``halo_flags_valid_i`` and popped on ``desc_valid_i``.
+The popped entry is registered with the descriptor, and it is read at the
+decision, so the flags leave with the frame whether it is written or dropped.
+Assertions check that no report arrives while four wait (unless the same cycle
+pops) and that no descriptor comes with the queue empty.
+
+Both framers take both flags with the minus receiver's ``flag_valid_o`` as
+the push. The receivers report every event in the same cycle, which
+``HaloFlagsTogether`` in ``gpf_top`` checks.
+
 gpf_regs
 ^^^^^^^^
 
@@ -840,6 +967,12 @@ New ports ``halo_cfg_o`` (``halo_cfg_t``, shadow of ``HALO_CTRL``),
 (``halo_cnt_t``). ``HALO_*_DISCARDED`` adds the receive unit's ``discarded``
 and the regionizer's ``lost`` of its side.
 
+``HALO_CTRL`` is a third shadow with the write, refusal and freeze rules of
+the other two, and the commit proof covers it with them. The eight counters
+sit at event page words 16 to 23 in the order of the register map. They take
+increments of ``HaloStoredW`` bits, enough for 76 stored objects and for the
+sum of ``discarded`` and ``lost`` at their full port widths.
+
 gpf_reset_sync
 ^^^^^^^^^^^^^^
 
@@ -847,6 +980,26 @@ A reset synchronizer wrapper with parameter ``Stages`` (2). ``rst_no`` follows
 ``rst_ni`` through ``Stages`` flops clocked by ``clk_i``, so both its edges
 fall on clock edges. The flops have no reset of their own, because an
 asynchronous one would pass the assertion straight through.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - 1
+     - Clock of the synchronized domain
+   * - ``rst_ni``
+     - 1
+     - Reset to synchronize, active low, asserted at any time
+   * - ``rst_no``
+     - 1
+     - ``rst_ni`` delayed by ``Stages`` clock edges
+
+An assertion checks that ``rst_no`` only ever changes to the value that
+``rst_ni`` had ``Stages`` edges earlier. It waits until ``rst_ni`` has passed
+the whole chain, because the flops start with random values.
 
 gpf_ram_1r1w
 ~~~~~~~~~~~~
@@ -895,6 +1048,11 @@ Every unit follows these rules:
    * - ``gpf_cadence``
      - ``commit_take_o``
      - The commit token is taken in the decision cycle.
+   * - ``gpf_halo_rx``
+     - ``obj_o[*].valid``
+     - The AND of three flops of the locate stage (valid, inside, not core).
+       Another register would make the exchange path one cycle longer than
+       the link path to the stores.
 
 The layout flow, STA and the tests enforce these rules, and no script of ours
 reads the source for them. The synthesis step of the flow stops on an inferred

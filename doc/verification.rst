@@ -69,7 +69,11 @@ Test levels
        model and the independent checks on every run. Every test checks both
        lanes bit for bit, the latency of 256 on each lane that was always
        ready, both lanes' counters and ``pup_tvalid_o`` low in reset, so a
-       test written for the main lane checks the PUPPI lane as well.
+       test written for the main lane checks the PUPPI lane as well. The
+       exchange input groups are driven cycle by cycle and are all zero
+       unless a test plans them. The output group is recorded in every cycle
+       and compared with the model, so every test also checks that it stays
+       at zero while the exchange is off.
    * - Faults
      - ``make mutants``: deliberate one-line test bugs from
        ``dv/mutants/mutants.tsv``, each applied to a copy of the RTL and never
@@ -311,6 +315,88 @@ Top-level test list
        ``pup_tvalid_o`` sampled low on every edge of every reset, then a
        PUPPI threshold written in the first cycle after reset and read back
        with the PUPPI counters
+   * - ``halo_active_rise``
+     - The active bit of each side rising at the receiver's phases 0 and 8
+       (opened) and at phase 9 and one cycle before phase 0 (flagged), and a
+       neighbour that sends nothing in one event
+   * - ``halo_back_to_back_full``
+     - Full events back to back with the exchange on, both neighbours 4
+       cycles ahead, and the minus side disabled by a COMMIT in the phase-0
+       cycle of event 9
+   * - ``halo_geometry_mid_run``
+     - Geometry and enables committed in a phase-0 cycle under traffic with
+       neighbours 4 cycles ahead, and four events without a hadronic header
+   * - ``halo_store_ends_meet``
+     - Four core muons arriving after the exchange muons, and link tracks
+       that take the slots of exchange tracks while later exchange tracks find
+       no room
+   * - ``halo_active_cut_short``
+     - Active bits of 1 to 39 cycles, flagged, with the objects sent before
+       the cut stored, and a rise at phase 8 that falls at phase 48 (not
+       flagged)
+   * - ``halo_three_writes_one_cycle``
+     - One link object and one object of each side for the same store in
+       every port cycle of a burst, the muon store filling inside it
+   * - ``halo_partition_errors``
+     - A wrong crossing number, a missing neighbour in two events, and
+       exchange objects in the receiver's core and outside its region
+   * - ``halo_phi_wrap``
+     - A region centred at phi 690, then at -700 by a COMMIT under traffic,
+       with exchange objects on the far side of plus and minus pi
+   * - ``halo_one_side_mid_run``
+     - The minus side enabled and disabled again by commits under traffic,
+       with the plus neighbour sending to a disabled side throughout
+   * - ``halo_send_rule``
+     - Link objects in an enabled side's phi halo (``OUTSIDE``), the send
+       band on full events, events whose links run past phase 39
+       (``HALO_LATE``), and ``send_enable`` cleared and set by commits
+   * - ``halo_full_occupancy_1000``
+     - 1,000 full events with the exchange on both sides and the send band
+       busy. No stall, one frame per cadence on both lanes at phase 0 plus
+       256, every frame and the output group bit-exact
+   * - ``halo_random_initial_state``
+     - The exchange on from random initial state (Verilator unique
+       x-initial)
+   * - ``halo_reset_mid_traffic``
+     - Reset while both sides are open and the output group sends, the
+       neighbours sending on, then ``HALO_CTRL`` written and a header taken
+       in the first cycle after reset
+   * - ``ring_middle_lags_by_4``, ``ring_middle_leads_by_4``
+     - Three instances in a chain (``tb_ring``, phi centres 480, 640 and -640,
+       the middle and east regions meeting at phi = pi), each fed its core and
+       eta halo on its links and the outer sides of the chain their phi halo
+       too. The middle's phase 0 is 4 cycles after, then before, both
+       neighbours'. Every frame of every instance bit-exact on both lanes, with
+       the output groups and the ``HALO_`` counters, and the model's ring
+       helper agreeing. The middle's frames, as multisets of candidate words,
+       equal a model run of its region fed the whole halo on its links with
+       the exchange off, for every crossing without a store past capacity or a
+       tie involving an exchange object. The crossings left out are printed
+       with their reasons, and a run that compares none fails
+   * - ``ring_neighbour_reset_mid_event``
+     - The west instance reset at phase 20 while it sends. The middle flags
+       its minus side for that crossing and keeps what it stored. An APB write
+       and a link header in the first cycle after the reset, enables committed
+       again, bit-exact on every instance in every segment
+   * - ``ring_receiver_reset_mid_traffic``
+     - The middle reset at phase 30 of a crossing, with the same first-cycle
+       accesses. Both neighbours flag the side it drives and keep what they
+       stored
+   * - ``ring_late_sender_beats``
+     - West track beats at phases 1, 2, 38 and 39 are sent, the beats at 40
+       and 46 in the send band are not and count in ``HALO_LATE``, and a beat
+       at 41 outside the band counts nowhere
+
+The exchange tests drive each input group as a neighbour sends: the active
+bit for 40 cycles from the neighbour's phase 4 with its crossing number, and
+objects of its core edge band on the lanes in the neighbour's phases 5 to 43.
+Besides the model comparison, every exchange test checks ``HALO_SENT``
+against the objects seen on the output group and, for a side enabled in
+every event, that ``HALO_*_STORED`` plus ``HALO_*_DISCARDED`` equals the lane
+beats received from the first phase 0 on. ``test_halo_case_on_model`` runs the
+stimulus of each short case through the model alone and checks that the model
+reaches the situation the case is written for (the flags, the store log, the
+sent objects), so a stimulus that drifts off its case fails without the RTL.
 
 The tests of ``test_top_pup.py`` also work out each PUPPI frame from the
 rules of the stream (selection, counts, tags and dropped flag) on the model's
@@ -357,6 +443,9 @@ except ``puppi_accuracy``. The tests ``puppi_edges``,
 ``crossing_mismatch_each_link``, ``buffer_at_limit``,
 ``vertex_and_tag_config_mid_run`` and ``counters_saturate`` in
 ``test_top_features.py`` were written for points that no other test reached.
+The exchange points (from ``HaloMinusRiseAtPhase0`` on) were checked against
+a coverage build of the tests of ``test_top_halo.py`` and ``test_top_ring.py``
+alone, so a point named here can also be reached by other tests.
 
 .. list-table::
    :header-rows: 1
@@ -630,6 +719,81 @@ except ``puppi_accuracy``. The tests ``puppi_edges``,
    * - ``CommitSwitchesPuppiRms``
      - Token taken under traffic that changes a PUPPI RMS
      - ``puppi_commit_mid_run``
+   * - ``HaloMinusRiseAtPhase0``, ``HaloPlusRiseAtPhase0``
+     - Active bit of the side rising at the receiver's phase 0
+     - ``halo_active_rise``
+   * - ``HaloMinusRiseAtPhase8``, ``HaloPlusRiseAtPhase8``
+     - Active bit rising at phase 8, the last phase that opens
+     - ``halo_active_rise``
+   * - ``HaloMinusRiseAtPhase9``, ``HaloPlusRiseAtPhase9``
+     - Active bit rising at phase 9
+     - ``halo_active_rise``
+   * - ``HaloMinusRiseBeforePhase0``, ``HaloPlusRiseBeforePhase0``
+     - Active bit rising one cycle before phase 0
+     - ``halo_active_rise``
+   * - ``HaloMinusWithoutRise``, ``HaloPlusWithoutRise``
+     - No rise in phases 0 to 8 of an event
+     - ``halo_active_rise``
+   * - ``HaloMinusCrossingMismatch``, ``HaloPlusCrossingMismatch``
+     - First rise in the window with another crossing number than expected
+     - ``halo_partition_errors``
+   * - ``HaloMinusActiveCutShort``, ``HaloPlusActiveCutShort``
+     - Active bit falling fewer than 40 cycles after its rise, as a
+       neighbour reset in mid-event shows it
+     - ``halo_active_cut_short``, ``ring_neighbour_reset_mid_event``
+   * - ``HaloMinusFlaggedFrame``, ``HaloPlusFlaggedFrame``
+     - Frame header with the side's exchange flag
+     - ``halo_active_rise``
+   * - ``HaloMinusObjectAtPhase1``, ``HaloPlusObjectAtPhase1``
+     - Lane beat at phase 1 after a rise at phase 0, the earliest object of a
+       neighbour 4 cycles ahead
+     - ``halo_back_to_back_full``
+   * - ``HaloThreeWritesOneCycle``
+     - A link object beat and a lane beat of each side for the same class in
+       one port cycle (common in every busy run with the exchange on)
+     - ``halo_three_writes_one_cycle``
+   * - ``HaloObjectInCore``
+     - Lane beat inside the receiver's core while a side is open
+     - ``halo_partition_errors``
+   * - ``HaloObjectOutsideRegion``
+     - Lane beat outside the receiver's region while a side is open
+     - ``halo_partition_errors``
+   * - ``HaloObjectWrappedFromPlusPi``, ``HaloObjectWrappedFromMinusPi``
+     - Lane beat inside the region after phi - center_phi wrapped down from
+       +pi or up from -pi
+     - ``halo_phi_wrap``
+   * - ``CommitSwitchesRegionWithExchange``
+     - Token that changes the geometry taken while an input group is active
+     - ``halo_geometry_mid_run``
+   * - ``HadronicMissingWithExchange``
+     - ``missing`` on the hadronic link alone while an input group is active
+     - ``halo_geometry_mid_run``
+   * - ``HaloFullTraffic``
+     - Object beats on all four links while both input groups and the
+       output group are active and a lane of the output group is valid
+     - ``halo_full_occupancy_1000``
+   * - ``HaloResetWhileSideOpen``
+     - Reset of the instance while a side is open and the output group is
+       active
+     - ``halo_reset_mid_traffic``, ``ring_receiver_reset_mid_traffic``
+   * - ``CommitDisablesReceiveSide``
+     - Token taken under traffic that clears a receive enable
+     - ``halo_back_to_back_full``, ``halo_one_side_mid_run``
+   * - ``CommitEnablesReceiveSide``
+     - Token taken under traffic that sets a receive enable
+     - ``halo_one_side_mid_run``
+   * - ``CommitSwitchesSendEnable``
+     - Token taken under traffic that changes ``send_enable``
+     - ``halo_send_rule``
+   * - ``LinkObjectInEnabledHalo``
+     - Track or cluster beat on a link in the phi halo of an enabled side
+     - ``halo_send_rule``
+   * - ``HaloLateBeatCounted``
+     - Object beat of the send band counted in ``HALO_LATE``
+     - ``halo_send_rule``, ``ring_late_sender_beats``
+   * - ``HaloStoreLoss``
+     - Exchange object lost to a link object or without a free slot
+     - ``halo_store_ends_meet``
 
 
 We know of these limits of the points:
@@ -641,6 +805,15 @@ We know of these limits of the points:
   can be reached on a kept link that is not tagged.
 - ``LockAcquired`` and the ``Missing`` points are reached in nearly every test,
   because every test locks and ends its traffic with missing headers.
+- The exchange points find the receiver's phase from ``evt_start``, which the
+  microarchitecture notes place two cycles after the phase-0 beat. They place
+  objects by the geometry and enables of the latest token, so an object of an
+  event before a token can be placed by the new values in the cycles between.
+- ``HaloObjectInCore`` and ``HaloObjectOutsideRegion`` take a side as open when
+  its active bit is high after a rise in phases 0 to 8. They do not check the
+  crossing number or the enable.
+- ``HaloFullTraffic`` is reached by any busy run with the exchange on, not only
+  by the long one.
 
 Coverage
 --------
@@ -1009,6 +1182,24 @@ suite.
      - ``make pnr`` fails on a net with loads but no extracted parasitics and
        on router violations. It does not check that the extracted network of
        a net reaches every pin of that net.
+   * - Exchange output at the first edge of a reset
+     - The top-level checks require the output group to be zero from the
+       second rising edge after ``rst_ni`` falls and leave the first one
+       unchecked, because the specification does not say whether the edge
+       that resets the group already shows it low.
+   * - Exchange beats outside every event
+     - No test sends lane beats before the first event of a lock or while the
+       timer hunts with an enabled side. The specification does not say
+       whether such beats count in ``HALO_*_DISCARDED``.
+   * - Exchange inputs from a testbench neighbour
+     - The single-instance tests drive the input groups from a sender written
+       in the testbench from the send rules, not from a second instance, and
+       the model's send path is compared only with this instance's own output
+       group. The ring test joins real instances.
+   * - Exchange conservation on switched sides
+     - Stored plus discarded against received is checked only for a side
+       enabled in every event of the run. Runs that switch an enable rely on
+       the model comparison of the counters.
    * - Register-file macros in one view
      - The macros have one typical timing view, read at both corners (design
        review L4).
