@@ -10,7 +10,8 @@ from gpf_model import Model, Trace
 from . import halo_traffic as ht
 from . import stimulus as st
 from .env import TopEnv
-from .registers import COUNTERS, REG, halo_ctrl, region_center, region_core, region_halo
+from .helpers import counter_reads, table_test
+from .registers import REG, halo_ctrl, region_center, region_core, region_halo
 from .traffic import FIRST_BX, LEAD_IN, commit, cycles_for, first_phase0, random_events, run_module, wait_not_busy
 
 ALL_ON = halo_ctrl(send=True, minus=True, plus=True)
@@ -56,6 +57,16 @@ def flags_of(result, phase0s):
         event = event_at(result, phase0)
         flags.append(None if event is None else (bool(event.halo_flags["minus"]), bool(event.halo_flags["plus"])))
     return flags
+
+
+def numbered_events(stimulus, result, count, problems):
+    """Model events 1 to count - 1 of the run by their phase 0, each missing one noted in problems."""
+    for number, phase0 in enumerate(stimulus.phase0s[:count - 1], start=1):
+        event = event_at(result, phase0)
+        if event is None:
+            problems.append(f"no model event {number}")
+            continue
+        yield number, event
 
 
 def stored_exchange(event, side=None):
@@ -111,11 +122,7 @@ def full_build(rng, phase0):
 
 def full_check(stimulus, result):
     problems = []
-    for number, phase0 in enumerate(stimulus.phase0s[:FULL_COUNT - 1], start=1):
-        event = event_at(result, phase0)
-        if event is None:
-            problems.append(f"no model event {number}")
-            continue
+    for number, event in numbered_events(stimulus, result, FULL_COUNT, problems):
         minus_on = number < FULL_DISABLE
         if bool(event.config["rx_minus_enable"]) != minus_on:
             problems.append(f"event {number} runs with rx_minus_enable {event.config['rx_minus_enable']}")
@@ -165,11 +172,7 @@ def switch_build(rng, phase0):
 
 def switch_check(stimulus, result):
     problems = []
-    for number, phase0 in enumerate(stimulus.phase0s[:SWITCH_COUNT - 1], start=1):
-        event = event_at(result, phase0)
-        if event is None:
-            problems.append(f"no model event {number}")
-            continue
+    for number, event in numbered_events(stimulus, result, SWITCH_COUNT, problems):
         new = number >= SWITCH_EVENT
         moved = event.config["core_phi_half"] == SWITCH_REGION.core_phi_half
         if moved != new or bool(event.config["rx_plus_enable"]) == new:
@@ -228,11 +231,7 @@ def store_check(stimulus, result):
     problems = []
     kinds = stimulus.notes["kinds"]
     seen = set()
-    for number, phase0 in enumerate(stimulus.phase0s[:STORE_COUNT - 1], start=1):
-        event = event_at(result, phase0)
-        if event is None:
-            problems.append(f"no model event {number}")
-            continue
+    for number, event in numbered_events(stimulus, result, STORE_COUNT, problems):
         store = event.stores["MU" if kinds[number] == "muons" else "TRK"]
         if store.lost:
             seen.add(f"{kinds[number]} lost")
@@ -395,11 +394,7 @@ def one_side_build(rng, phase0):
 
 def one_side_check(stimulus, result):
     problems = []
-    for number, phase0 in enumerate(stimulus.phase0s[:ONE_SIDE_COUNT - 1], start=1):
-        event = event_at(result, phase0)
-        if event is None:
-            problems.append(f"no model event {number}")
-            continue
+    for number, event in numbered_events(stimulus, result, ONE_SIDE_COUNT, problems):
         minus_on = 3 <= number < 10
         if stored_exchange(event, "plus") or (stored_exchange(event, "minus") > 0) != minus_on:
             problems.append(f"event {number} stores {stored_exchange(event, 'minus')} minus and "
@@ -483,14 +478,6 @@ def received(segment, side, first):
                for word in lanes if word is not None)
 
 
-def counter_reads(env):
-    values = {}
-    for access in env.segment.apb:
-        if not access[1]:
-            values[access[2]] = access[5]
-    return {name: values.get(address) for name, address in COUNTERS.items()}
-
-
 def exchange_problems(env, always_on=()):
     """HALO_SENT against the observed output group, and stored plus discarded against received for every side
     that was enabled in every event of the final segment."""
@@ -556,18 +543,8 @@ async def run_case(dut, name):
     assert not problems, f"{len(problems)} check(s) failed, first: {problems[0]}"
 
 
-def case_test(name):
-    async def run(dut):
-        await run_case(dut, name)
-
-    run.__name__ = name
-    run.__qualname__ = name
-    run.__doc__ = CASES[name][0].__doc__
-    return cocotb.test()(run)
-
-
 for _name in CASES:
-    globals()[_name + "_test"] = case_test(_name)
+    globals()[_name + "_test"] = table_test(__name__, _name, run_case, CASES[_name][0].__doc__)
 
 
 def model_only(name):

@@ -11,6 +11,7 @@ from gpf_model.regs import RESET_CONFIG
 from . import checks
 from . import stimulus as st
 from .env import TopEnv
+from .helpers import counter_reads, table_test
 from .registers import COUNTERS, REG, pup_suppress
 from .traffic import (FIRST_BX, LEAD_IN, commit, cycles_for, event_list, first_phase0, random_events, rng_for,
                       run_module, start, wait_not_busy)
@@ -143,15 +144,6 @@ def main_lane_problems(env, index):
         if cycle != event.phase0 + LATENCY:
             problems.append(f"main header at cycle {cycle} for phase 0 {event.phase0}")
     return problems
-
-
-def counter_reads(env):
-    """The last value read from every counter in the final segment, which finish reads after the last frame."""
-    values = {}
-    for access in env.segment.apb:
-        if not access[1]:
-            values[access[2]] = access[5]
-    return {name: values.get(address) for name, address in COUNTERS.items()}
 
 
 def counter_problems(env):
@@ -488,18 +480,8 @@ def model_only(name):
     check(pair_up(events, result.events, main_frames, pup_by_bx), contents)
 
 
-def directed_test(name):
-    async def run(dut):
-        await run_directed(dut, name)
-
-    run.__name__ = name
-    run.__qualname__ = name
-    run.__doc__ = DIRECTED[name][0].__doc__
-    return cocotb.test()(run)
-
-
 for _name in DIRECTED:
-    globals()[_name + "_test"] = directed_test(_name)
+    globals()[_name + "_test"] = table_test(__name__, _name, run_directed, DIRECTED[_name][0].__doc__)
 
 
 # BACKPRESSURE

@@ -78,11 +78,15 @@ async def start_ring(dut, name, crossing_count):
     return ring
 
 
+def plan_ring(ring, stimulus):
+    for member in NAMES:
+        ring[member].plan(stimulus.beats(member), exact=True)
+
+
 async def skew_run(dut, name):
     ring = await start_ring(dut, name, SKEW_CROSSINGS)
     stimulus = skew_stimulus(name, ring.first_phase0())
-    for member in NAMES:
-        ring[member].plan(stimulus.beats(member), exact=True)
+    plan_ring(ring, stimulus)
     # The physics check runs even when the bit-exact checks fail, so that both are reported
     try:
         await ring.finish(min_frames=SKEW_CROSSINGS - 2)
@@ -148,33 +152,31 @@ def cut_crossing_problems(ring, stimulus, receiver, side, bit):
     return problems
 
 
+async def reset_run(dut, name, member, phase, receivers):
+    """Reset one member in the reset crossing, then check each (receiver, side, header bit) for the cut."""
+    ring = await start_ring(dut, name, RESET_CROSSINGS)
+    stimulus = reset_stimulus(name, ring.first_phase0())
+    plan_ring(ring, stimulus)
+    await reset_in_ring(ring, stimulus, member, phase)
+    await ring.finish(min_frames=RESET_CROSSINGS - RESET_CROSSING - 4)
+    problems = []
+    for receiver, side, bit in receivers:
+        problems += cut_crossing_problems(ring, stimulus, receiver, side, bit)
+    assert not problems, f"{len(problems)} check(s) failed, first: {problems[0]}"
+
+
 @cocotb.test()
 async def ring_neighbour_reset_mid_event(dut):
     """The west instance reset while it sends, the middle flags its minus side and keeps what arrived."""
-    name = "ring_neighbour_reset_mid_event"
-    ring = await start_ring(dut, name, RESET_CROSSINGS)
-    stimulus = reset_stimulus(name, ring.first_phase0())
-    for member in NAMES:
-        ring[member].plan(stimulus.beats(member), exact=True)
-    await reset_in_ring(ring, stimulus, "west", 20)
-    await ring.finish(min_frames=RESET_CROSSINGS - RESET_CROSSING - 4)
-    problems = cut_crossing_problems(ring, stimulus, "middle", "minus", MINUS_BIT)
-    assert not problems, f"{len(problems)} check(s) failed, first: {problems[0]}"
+    await reset_run(dut, "ring_neighbour_reset_mid_event", "west", 20, [("middle", "minus", MINUS_BIT)])
 
 
 @cocotb.test()
 async def ring_receiver_reset_mid_traffic(dut):
     """The middle instance reset in traffic, both neighbours flag the side it drives."""
-    name = "ring_receiver_reset_mid_traffic"
-    ring = await start_ring(dut, name, RESET_CROSSINGS)
-    stimulus = reset_stimulus(name, ring.first_phase0())
-    for member in NAMES:
-        ring[member].plan(stimulus.beats(member), exact=True)
-    await reset_in_ring(ring, stimulus, "middle", 30)
-    await ring.finish(min_frames=RESET_CROSSINGS - RESET_CROSSING - 4)
-    problems = cut_crossing_problems(ring, stimulus, "west", "plus", PLUS_BIT)
-    problems += cut_crossing_problems(ring, stimulus, "east", "minus", MINUS_BIT)
-    assert not problems, f"{len(problems)} check(s) failed, first: {problems[0]}"
+    await reset_run(
+        dut, "ring_receiver_reset_mid_traffic", "middle", 30, [("west", "plus", PLUS_BIT), ("east", "minus", MINUS_BIT)]
+    )
 
 
 def late_problems(ring, late):
@@ -206,8 +208,7 @@ async def ring_late_sender_beats(dut):
     name = "ring_late_sender_beats"
     ring = await start_ring(dut, name, LATE_CROSSINGS)
     stimulus, late = late_stimulus(name, ring.first_phase0())
-    for member in NAMES:
-        ring[member].plan(stimulus.beats(member), exact=True)
+    plan_ring(ring, stimulus)
     await ring.finish(min_frames=LATE_CROSSINGS - 2)
     problems = late_problems(ring, late)
     assert not problems, f"{len(problems)} check(s) failed, first: {problems[0]}"

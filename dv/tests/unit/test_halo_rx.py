@@ -3,8 +3,10 @@ from dataclasses import dataclass, field
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge
 
+from common.region_rules import (DEFAULT_GEOMETRY, Geometry, drive, geometry_inputs, global_position, locate, read,
+                                 reset, signed)
 from common.runner import run_cocotb, start_clock, watchdog
 
 # SPECIFICATION FIGURES
@@ -17,9 +19,6 @@ FLAG_CYCLE = 50
 OBJ_DELAY = 5  # port cycle to obj_o
 COUNT_DELAY = 6  # port cycle to the registered discard count
 NUM_LANES = 4
-PHI_HALF_TURN = 720
-PHI_TURN = 1440
-LOCAL_MIN, LOCAL_MAX = -512, 511
 BX_PER_ORBIT = 3564
 POSITION_MASK = ((1 << 23) - 1) << 16
 WORD_MASK = (1 << 64) - 1
@@ -29,52 +28,9 @@ OBJ_W = 86  # valid, parity, eta, phi, word
 CNT_W = 4  # flagged, discarded
 
 
-@dataclass(frozen=True)
-class Geometry:
-    center_eta: int = 0
-    center_phi: int = 0
-    core_eta_half: int = 172
-    core_phi_half: int = 80
-    halo_eta: int = 72
-    halo_phi: int = 72
-
-
-DEFAULT_GEOMETRY = Geometry()
-
-
 # REFERENCE MODEL
-def signed(value, width):
-    value &= (1 << width) - 1
-    return value - (1 << width) if value >> (width - 1) else value
-
-
-def wrap(d):
-    if d >= PHI_HALF_TURN:
-        return d - PHI_TURN
-    if d < -PHI_HALF_TURN:
-        return d + PHI_TURN
-    return d
-
-
-def locate(word, geo):
-    """Return (inside, core, local eta, local phi) of an object word by the Region rules."""
-    eta = signed(word >> 16, 12)
-    phi = signed(word >> 28, 11)
-    local_eta = eta - geo.center_eta
-    local_phi = wrap(phi - geo.center_phi)
-    eta_half = geo.core_eta_half + geo.halo_eta
-    phi_half = geo.core_phi_half + geo.halo_phi
-    inside = (
-        -eta_half <= local_eta < eta_half
-        and -phi_half <= local_phi < phi_half
-        and LOCAL_MIN <= local_eta <= LOCAL_MAX
-        and LOCAL_MIN <= local_phi <= LOCAL_MAX
-    )
-    core = (
-        -geo.core_eta_half <= local_eta < geo.core_eta_half
-        and -geo.core_phi_half <= local_phi < geo.core_phi_half
-    )
-    return inside, core, local_eta, local_phi
+def locate_word(word, geo):
+    return locate(signed(word >> 16, 12), signed(word >> 28, 11), geo)
 
 
 def object_word(eta, phi, pt=0, rest=0):
@@ -225,7 +181,7 @@ class Scenario:
                         discards[out] = discards.get(out, 0) + 1
                     continue
                 word = self.data[t][lane]
-                inside, core, local_eta, local_phi = locate(word, geometry)
+                inside, core, local_eta, local_phi = locate_word(word, geometry)
                 if inside and not core:
                     out = t + OBJ_DELAY
                     if not lost(t, out):
@@ -255,41 +211,17 @@ class Scenario:
 
 
 # TESTBENCH
-def read(dut, name):
-    value = getattr(dut, name).value
-    return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
-
-
-async def reset(dut):
-    idle = {
-        "halo_active_i": 0,
-        "halo_bx_i": 0,
-        "halo_valid_i": 0,
-        "halo_data_i": 0,
-        "evt_start_i": 0,
-        "evt_ctx_i": 0,
-        "rx_enable_i": 0,
-        "commit_now_i": 0,
-    }
-    for name, value in idle.items():
-        getattr(dut, name).value = value
-    apply_geometry(dut, DEFAULT_GEOMETRY)
-    dut.rst_ni.value = 0
-    await Timer(1, "ns")
-    dut.reset_hold.value = 0
-    start_clock(dut.clk_i)
-    await ClockCycles(dut.clk_i, 3)
-    await FallingEdge(dut.clk_i)
-    dut.rst_ni.value = 1
-
-
-def apply_geometry(dut, geo):
-    dut.center_eta_i.value = geo.center_eta & 0xFFF
-    dut.center_phi_i.value = geo.center_phi & 0x7FF
-    dut.core_eta_half_i.value = geo.core_eta_half
-    dut.core_phi_half_i.value = geo.core_phi_half
-    dut.halo_eta_i.value = geo.halo_eta
-    dut.halo_phi_i.value = geo.halo_phi
+IDLE = {
+    "halo_active_i": 0,
+    "halo_bx_i": 0,
+    "halo_valid_i": 0,
+    "halo_data_i": 0,
+    "evt_start_i": 0,
+    "evt_ctx_i": 0,
+    "rx_enable_i": 0,
+    "commit_now_i": 0,
+    **geometry_inputs(DEFAULT_GEOMETRY),
+}
 
 
 def apply_row(dut, s, c):
@@ -297,7 +229,7 @@ def apply_row(dut, s, c):
     dut.evt_start_i.value = s.start[c]
     ctx = (s.ctx_bx[c] << 4) | (s.ctx_parity[c] << 3) | ((c % 3) << 1) | s.ctx_commit[c]
     dut.evt_ctx_i.value = ctx if s.start[c] else random.getrandbits(16)
-    apply_geometry(dut, s.geometry[c])
+    drive(dut, geometry_inputs(s.geometry[c]))
     dut.rx_enable_i.value = s.rx_enable[c]
     dut.commit_now_i.value = s.commit_now[c]
     dut.halo_active_i.value = s.active[c]
@@ -350,7 +282,7 @@ class Checker:
 
 async def run_scenario(dut, s, min_objects=0, min_flags=0):
     exp = s.expect()
-    await reset(dut)
+    await reset(dut, IDLE)
     guard = cocotb.start_soon(watchdog(dut.clk_i, s.length + 50, "halo receive scenario"))
     checker = Checker(exp)
     for c in range(s.length):
@@ -372,8 +304,7 @@ def halo_word(geo, side=1, rest=0):
     """An object in the phi halo of a side (-1 minus, +1 plus) of geometry geo."""
     local_phi = geo.core_phi_half + geo.halo_phi // 2 if side > 0 else -geo.core_phi_half - 1
     local_eta = random.randrange(-geo.core_eta_half, geo.core_eta_half)
-    eta = local_eta + geo.center_eta
-    phi = wrap(local_phi + geo.center_phi)
+    eta, phi = global_position(local_eta, local_phi, geo)
     return object_word(eta, phi, pt=random.getrandbits(16), rest=rest or random.getrandbits(25))
 
 
@@ -471,8 +402,8 @@ async def region_classes(dut):
     words = []
     for le in local_etas:
         for lp in local_phis:
-            words.append(object_word(le + geo.center_eta, wrap(lp + geo.center_phi),
-                                     pt=random.getrandbits(16), rest=random.getrandbits(25)))
+            words.append(object_word(*global_position(le, lp, geo), pt=random.getrandbits(16),
+                                     rest=random.getrandbits(25)))
     words += [object_word(random.randrange(-2048, 2048), random.randrange(-1024, 1024),
                           rest=random.getrandbits(25)) for _ in range(40)]
     for k in range(4):

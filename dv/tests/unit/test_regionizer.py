@@ -4,9 +4,11 @@ from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import FallingEdge
 
-from common.runner import run_cocotb, start_clock, watchdog
+from common.region_rules import (DEFAULT_GEOMETRY, LOCAL_MAX, LOCAL_MIN, PHI_TURN, Geometry, drive, geometry_inputs,
+                                 global_position, locate, read, reset, signed, wrap)
+from common.runner import run_cocotb, watchdog
 
 # SPECIFICATION FIGURES
 PERIOD = 48
@@ -21,9 +23,6 @@ NUM_LINKS = 4
 TRK, HAD, EM, MU = range(NUM_LINKS)
 CAPACITY = [32, 24, 16, 4]
 NUM_SLOTS = 32
-PHI_HALF_TURN = 720
-PHI_TURN = 1440
-LOCAL_MIN, LOCAL_MAX = -512, 511
 BX_PER_ORBIT = 3564
 NUM_SIDES = 2
 MINUS, PLUS = range(NUM_SIDES)
@@ -32,19 +31,6 @@ SEND_DELAY = 1  # locate input to the output group register
 ACTIVE_FIRST, ACTIVE_LAST = 2, 41  # port cycles P + 4 to P + 43
 LAST_SENT_PHASE = 39
 STORED_SHOWN = 64
-
-
-@dataclass(frozen=True)
-class Geometry:
-    center_eta: int = 0
-    center_phi: int = 0
-    core_eta_half: int = 172
-    core_phi_half: int = 80
-    halo_eta: int = 72
-    halo_phi: int = 72
-
-
-DEFAULT_GEOMETRY = Geometry()
 
 
 @dataclass(frozen=True)
@@ -61,14 +47,6 @@ NO_HALO = Halo()
 
 
 # REFERENCE MODEL
-def wrap(d):
-    if d >= PHI_HALF_TURN:
-        return d - PHI_TURN
-    if d < -PHI_HALF_TURN:
-        return d + PHI_TURN
-    return d
-
-
 def halo_discard(local_phi, geo, halo):
     """Link object in the phi halo of an enabled receive side."""
     return (halo.rx_minus and local_phi < -geo.core_phi_half) or (
@@ -84,31 +62,7 @@ def send_rule(eta, phi, geo, halo):
     return bool(halo.send and inside and core_phi and band)
 
 
-def locate(eta, phi, geo):
-    """Return (inside, core, local eta, local phi) by the Region rules."""
-    local_eta = eta - geo.center_eta
-    local_phi = wrap(phi - geo.center_phi)
-    eta_half = geo.core_eta_half + geo.halo_eta
-    phi_half = geo.core_phi_half + geo.halo_phi
-    inside = (
-        -eta_half <= local_eta < eta_half
-        and -phi_half <= local_phi < phi_half
-        and LOCAL_MIN <= local_eta <= LOCAL_MAX
-        and LOCAL_MIN <= local_phi <= LOCAL_MAX
-    )
-    core = (
-        -geo.core_eta_half <= local_eta < geo.core_eta_half
-        and -geo.core_phi_half <= local_phi < geo.core_phi_half
-    )
-    return inside, core, local_eta, local_phi
-
-
 # LINK WORDS
-def signed(value, width):
-    value &= (1 << width) - 1
-    return value - (1 << width) if value >> (width - 1) else value
-
-
 def pack(fields):
     """fields: (value, width) from bit 0 upward."""
     word, offset = 0, 0
@@ -461,23 +415,12 @@ def build_inputs(scenario):
                 for link in range(NUM_LINKS):
                     flags |= e.flags[link] << (FLAGS_W * (2 * link + e.parity))
         row["link_flags_i"] = flags
-        geo = scenario.shadow_at(cycle)
-        row["center_eta_i"] = geo.center_eta & 0xFFF
-        row["center_phi_i"] = geo.center_phi & 0x7FF
-        row["core_eta_half_i"] = geo.core_eta_half
-        row["core_phi_half_i"] = geo.core_phi_half
-        row["halo_eta_i"] = geo.halo_eta
-        row["halo_phi_i"] = geo.halo_phi
+        row.update(geometry_inputs(scenario.shadow_at(cycle)))
         row["commit_now_i"] = int(cycle in scenario.commit_now)
         row["halo_cfg_i"] = scenario.shadow_at(cycle, scenario.halo_shadow).value()
         row["xobj_i"] = xobjs.get(cycle, 0)
         rows.append(row)
     return rows
-
-
-def read_vector(dut, name):
-    value = getattr(dut, name).value
-    return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
 
 
 def decode_array(word, count, width, layout):
@@ -486,42 +429,23 @@ def decode_array(word, count, width, layout):
 
 
 # TESTBENCH
-async def reset(dut):
-    for name, value in build_inputs_idle().items():
-        getattr(dut, name).value = value
-    dut.rst_ni.value = 0
-    await Timer(1, "ns")
-    dut.reset_hold.value = 0
-    start_clock(dut.clk_i)
-    await ClockCycles(dut.clk_i, 3)
-    await FallingEdge(dut.clk_i)
-    dut.rst_ni.value = 1
-
-
-def build_inputs_idle():
-    geo = DEFAULT_GEOMETRY
-    return {
-        "evt_start_i": 0,
-        "evt_ctx_i": 0,
-        "settle_i": 0,
-        "swap_i": 0,
-        "swap_parity_i": 0,
-        "obj_valid_i": 0,
-        "obj_vertex_i": 0,
-        "obj_parity_i": 0,
-        "obj_data_i": 0,
-        "hdr_accept_i": 0,
-        "link_flags_i": 0,
-        "center_eta_i": geo.center_eta,
-        "center_phi_i": geo.center_phi,
-        "core_eta_half_i": geo.core_eta_half,
-        "core_phi_half_i": geo.core_phi_half,
-        "halo_eta_i": geo.halo_eta,
-        "halo_phi_i": geo.halo_phi,
-        "commit_now_i": 0,
-        "halo_cfg_i": 0,
-        "xobj_i": 0,
-    }
+IDLE = {
+    "evt_start_i": 0,
+    "evt_ctx_i": 0,
+    "settle_i": 0,
+    "swap_i": 0,
+    "swap_parity_i": 0,
+    "obj_valid_i": 0,
+    "obj_vertex_i": 0,
+    "obj_parity_i": 0,
+    "obj_data_i": 0,
+    "hdr_accept_i": 0,
+    "link_flags_i": 0,
+    **geometry_inputs(DEFAULT_GEOMETRY),
+    "commit_now_i": 0,
+    "halo_cfg_i": 0,
+    "xobj_i": 0,
+}
 
 
 class Checker:
@@ -573,22 +497,22 @@ class Checker:
         self.check_stream(dut, cycle)
         self.check_read_side(dut, cycle)
         if cycle in self.desc:
-            got = unpack(read_vector(dut, "desc_o"), DESC_LAYOUT)
+            got = unpack(read(dut, "desc_o"), DESC_LAYOUT)
             assert got == self.desc[cycle], f"cycle {cycle}: descriptor {got} != {self.desc[cycle]}"
             self.checks += 1
-        counters = read_vector(dut, "cnt_o")
+        counters = read(dut, "cnt_o")
         for link in range(NUM_LINKS):
             outside = (counters >> (2 * link)) & 1
             accepted = (counters >> (2 * link + 1)) & 1
             assert not (outside and accepted), f"cycle {cycle}: link {link} counts twice"
             self.accepted[link] += accepted
             self.outside[link] += outside
-        if read_vector(dut, "vertex_missing_o"):
+        if read(dut, "vertex_missing_o"):
             self.vertex_missing_seen.append(cycle)
         self.check_halo(dut, cycle)
 
     def check_halo(self, dut, cycle):
-        group = read_vector(dut, "halo_o")
+        group = read(dut, "halo_o")
         bx, lanes = self.group.get(cycle, (0, {}))
         active = int(cycle in self.group)
         assert group >> (NUM_LINKS * LANE_W + 12) == active, f"cycle {cycle}: halo active"
@@ -598,7 +522,7 @@ class Checker:
             lane = (group >> (LANE_W * link)) & ((1 << LANE_W) - 1)
             expected = ((1 << 64) | lanes[link]) if link in lanes else 0
             assert lane == expected, f"cycle {cycle}: lane {link} {lane:#x} != {expected:#x}"
-        cnt = read_vector(dut, "halo_cnt_o")
+        cnt = read(dut, "halo_cnt_o")
         lost = [(cnt >> (4 * side)) & 0xF for side in range(NUM_SIDES)]
         stored = [(cnt >> (8 + 7 * side)) & 0x7F for side in range(NUM_SIDES)]
         late, sent = (cnt >> 22) & 7, (cnt >> 25) & 7
@@ -614,8 +538,8 @@ class Checker:
         self.halo_checks += 1
 
     def check_stream(self, dut, cycle):
-        slot = unpack(read_vector(dut, "trk_slot_o"), SLOT_LAYOUT)
-        valid = read_vector(dut, "trk_valid_o")
+        slot = unpack(read(dut, "trk_slot_o"), SLOT_LAYOUT)
+        valid = read(dut, "trk_valid_o")
         if cycle not in self.stream:
             assert slot["active"] == 0 and valid == 0, f"cycle {cycle}: stream active outside 66..97"
             return
@@ -630,7 +554,7 @@ class Checker:
         assert slot == expected_slot, f"{where}: slot {slot} != {expected_slot}"
         assert valid == int(track is not None), f"{where}: valid {valid}"
         if track is not None:
-            got = unpack(read_vector(dut, "trk_o"), TRACK_LAYOUT)
+            got = unpack(read(dut, "trk_o"), TRACK_LAYOUT)
             assert got == track, f"{where}: track {got} != {track}"
         self.checks += 1
 
@@ -646,15 +570,15 @@ class Checker:
         ]
         for name, link, count, width, layout in sides:
             expected = stores[link]
-            valid = read_vector(dut, f"{name}_valid_o")
+            valid = read(dut, f"{name}_valid_o")
             mask = sum(1 << slot for slot, e in enumerate(expected) if e is not None)
             assert valid == mask, f"{where}: {name}_valid {valid:#x} != {mask:#x}"
-            got = decode_array(read_vector(dut, f"{name}_o"), count, width, layout)
+            got = decode_array(read(dut, f"{name}_o"), count, width, layout)
             for slot, (g, e) in enumerate(zip(got, expected)):
                 if e is not None:
                     assert g == e, f"{where}: {name} slot {slot} {g} != {e}"
-        vtx_valid = read_vector(dut, "vtx_valid_o")
-        vtx_z0 = signed(read_vector(dut, "vtx_z0_o"), 12)
+        vtx_valid = read(dut, "vtx_valid_o")
+        vtx_z0 = signed(read(dut, "vtx_z0_o"), 12)
         assert vtx_valid == int(vertex is not None), f"{where}: vtx_valid {vtx_valid}"
         assert vtx_z0 == (0 if vertex is None else vertex), f"{where}: vtx_z0 {vtx_z0}"
         self.checks += 1
@@ -681,14 +605,13 @@ class Checker:
 async def run_scenario(dut, scenario):
     scenario.check_legal()
     rows = build_inputs(scenario)
-    await reset(dut)
+    await reset(dut, IDLE)
     guard = cocotb.start_soon(watchdog(dut.clk_i, len(rows) + 50, "regionizer scenario"))
     checker = Checker(scenario)
     for cycle, row in enumerate(rows):
         await FallingEdge(dut.clk_i)
         checker.check(dut, cycle)
-        for name, value in row.items():
-            getattr(dut, name).value = value
+        drive(dut, row)
     guard.cancel()
     checker.finish()
     dut._log.info(
@@ -788,8 +711,7 @@ def global_objects(geo, points, link, rng):
     """Global link coordinates of local points, keeping those the link words can carry."""
     result = []
     for local_eta, local_phi in points:
-        eta = local_eta + geo.center_eta
-        phi = wrap(local_phi + geo.center_phi)
+        eta, phi = global_position(local_eta, local_phi, geo)
         if not -2048 <= eta <= 2047:
             continue
         if locate(eta, phi, geo)[2:] != (local_eta, local_phi):
@@ -901,7 +823,7 @@ async def geometry_commit(dut):
         for geo in geo_list:
             for local_eta in (-10, 10):
                 obj = random_object(rng, link, 0, geo)
-                obj.eta, obj.phi = geo.center_eta + local_eta, wrap(geo.center_phi + local_phi)
+                obj.eta, obj.phi = global_position(local_eta, local_phi, geo)
                 objects.append(obj)
         return objects
 

@@ -291,29 +291,6 @@ EVENT_LAYOUT = [  # most significant first
 ]
 
 
-def unpack_event(bits):
-    event = {}
-    shift = sum(width for _, width in EVENT_LAYOUT)
-    for name, width in EVENT_LAYOUT:
-        shift -= width
-        event[name] = bits >> shift & ((1 << width) - 1)
-    return event
-
-
-def pack_event(**fields):
-    bits = 0
-    for name, width in EVENT_LAYOUT:
-        bits = bits << width | fields.get(name, 0)
-    return bits
-
-
-# halo_rx_cnt_t per side (minus at the bottom) and halo_cnt_t, most significant first
-HALO_SIDES = ["MINUS", "PLUS"]
-HALO_RX_LAYOUT = [("flagged", 1), ("discarded", 3)]
-HALO_RX_WIDTH = sum(width for _, width in HALO_RX_LAYOUT)
-HALO_LAYOUT = [("sent", 3), ("late", 3), ("stored_plus", 7), ("stored_minus", 7), ("lost_plus", 4), ("lost_minus", 4)]
-
-
 def unpack_fields(bits, layout):
     fields = {}
     shift = sum(width for _, width in layout)
@@ -328,6 +305,21 @@ def pack_fields(layout, **fields):
     for name, width in layout:
         bits = bits << width | fields.get(name, 0)
     return bits
+
+
+def unpack_event(bits):
+    return unpack_fields(bits, EVENT_LAYOUT)
+
+
+def pack_event(**fields):
+    return pack_fields(EVENT_LAYOUT, **fields)
+
+
+# halo_rx_cnt_t per side (minus at the bottom) and halo_cnt_t, most significant first
+HALO_SIDES = ["MINUS", "PLUS"]
+HALO_RX_LAYOUT = [("flagged", 1), ("discarded", 3)]
+HALO_RX_WIDTH = sum(width for _, width in HALO_RX_LAYOUT)
+HALO_LAYOUT = [("sent", 3), ("late", 3), ("stored_plus", 7), ("stored_minus", 7), ("lost_plus", 4), ("lost_minus", 4)]
 
 
 def halo_amounts(halo_rx_bits, halo_bits):
@@ -691,6 +683,32 @@ class Bench:
         for _ in range(cycles):
             await RisingEdge(self.dut.clk_i)
 
+    async def take_token(self, **expected):
+        """Take the commit token, check the settings outputs in that cycle and start the token's event."""
+        dut = self.dut
+        await RisingEdge(dut.clk_i)
+        dut.commit_take_i.value = 1
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        for port, value in expected.items():
+            assert value_of(getattr(dut, port)) == value, f"{port} at the token"
+        await RisingEdge(dut.clk_i)
+        dut.commit_take_i.value = 0
+        dut.evt_start_i.value = 1
+        await RisingEdge(dut.clk_i)
+        dut.evt_start_i.value = 0
+
+    async def commit_now(self):
+        """Write COMMIT with nothing in flight and return in the read-only phase of the commit_now_o pulse."""
+        dut = self.dut
+        await self.write("COMMIT", 1)
+        for _ in range(4):
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            if value_of(dut.commit_now_o):
+                break
+        assert value_of(dut.commit_now_o) == 1, "commit_now_o with nothing in flight"
+
     async def read(self, name_or_address):
         address = REG[name_or_address].offset if isinstance(name_or_address, str) else name_or_address
         return await self.apb.read(address, error_expected=self.model.lookup(address) is None)
@@ -727,6 +745,26 @@ async def drive_increments(bench, density, stop):
     dut.pup_event_cnt_i.value = 0
     dut.halo_rx_cnt_i.value = 0
     dut.halo_cnt_i.value = 0
+
+
+async def saturate(bench, names, counters, margin, reads, address):
+    """Preset counters near the top through the hierarchy, then read under dense increments until all saturate."""
+    # Preset between two cycles, so the model and the counters start from the same value
+    await RisingEdge(bench.dut.clk_i)
+    for k, name in enumerate(names):
+        value = COUNTER_MAX - margin(name)
+        counters[k].u_counter.count_q.value = value
+        bench.model.counters[REG[name].offset] = value
+
+    stop = {"now": False}
+    task = cocotb.start_soon(drive_increments(bench, 0.9, stop))
+    for _ in range(reads):
+        await bench.read(address())
+    stop["now"] = True
+    await task
+    await bench.idle(2)
+    for name in names:
+        assert await bench.read(name) == COUNTER_MAX, f"{name} did not saturate"
 
 
 # TESTS
@@ -971,17 +1009,7 @@ async def pup_settings_commit(dut):
         assert await bench.read(reg.offset) == values[reg.offset], reg.name
 
     # The token's event sees the content of the COMMIT write on both ports
-    await RisingEdge(clk)
-    dut.commit_take_i.value = 1
-    await FallingEdge(clk)
-    await ReadOnly()
-    assert value_of(dut.pup_cfg_o) == committed_pup, "pup_cfg_o at the token"
-    assert value_of(dut.cfg_o) == committed, "cfg_o at the token"
-    await RisingEdge(clk)
-    dut.commit_take_i.value = 0
-    dut.evt_start_i.value = 1
-    await RisingEdge(clk)
-    dut.evt_start_i.value = 0
+    await bench.take_token(pup_cfg_o=committed_pup, cfg_o=committed)
 
     # Held until the token's frame decision, whatever the earlier frame does
     await bench.pulse(frame_done_i=1)
@@ -997,13 +1025,7 @@ async def pup_settings_commit(dut):
     for reg in pup_regs:
         await write_random(reg)
     committed_pup = settings_bits(PUP_CFG_LAYOUT, values)
-    await bench.write("COMMIT", 1)
-    for _ in range(4):
-        await FallingEdge(clk)
-        await ReadOnly()
-        if value_of(dut.commit_now_o):
-            break
-    assert value_of(dut.commit_now_o) == 1, "commit_now_o with nothing in flight"
+    await bench.commit_now()
     assert value_of(dut.pup_cfg_o) == committed_pup, "pup_cfg_o at commit_now_o"
 
     assert await bench.read("APB_ERRORS") == errors
@@ -1071,27 +1093,15 @@ async def event_counters_saturate(dut):
     bench = Bench(dut, 6_000)
     await bench.start()
     rng = bench.rng
-    clk = dut.clk_i
 
-    # Preset between two cycles, so the model and the counters start from the same value
-    await RisingEdge(clk)
-    for k, name in enumerate(EVENT_COUNTERS):
-        value = COUNTER_MAX - (2 if name == "APB_ERRORS" else rng.randrange(1, 200))
-        dut.u_regs.gen_event[k].u_counter.count_q.value = value
-        bench.model.counters[REG[name].offset] = value
-
-    stop = {"now": False}
-    task = cocotb.start_soon(drive_increments(bench, 0.9, stop))
-    for _ in range(500):
-        if rng.random() < 0.02:
-            await bench.read(rng.choice(UNMAPPED))
-        else:
-            await bench.read(rng.choice(EVENT_COUNTERS))
-    stop["now"] = True
-    await task
-    await bench.idle(2)
-    for name in EVENT_COUNTERS:
-        assert await bench.read(name) == COUNTER_MAX, f"{name} did not saturate"
+    await saturate(
+        bench,
+        EVENT_COUNTERS,
+        dut.u_regs.gen_event,
+        lambda name: 2 if name == "APB_ERRORS" else rng.randrange(1, 200),
+        500,
+        lambda: rng.choice(UNMAPPED) if rng.random() < 0.02 else rng.choice(EVENT_COUNTERS),
+    )
 
     # A clear from saturation keeps only its own cycle's increment
     await ctrl_clear_with(bench, pack_event(frame_written=1, emitted=5), pack_event(frame_dropped=1, suppressed=9))
@@ -1107,7 +1117,6 @@ async def halo_settings_commit(dut):
     """HALO_CTRL follows the shadow, refusal and freeze rules of every other setting."""
     bench = Bench(dut, 3_000)
     await bench.start()
-    clk = dut.clk_i
     errors = 0
 
     # Bits above 2 read zero, each enable on its own bit
@@ -1126,16 +1135,7 @@ async def halo_settings_commit(dut):
     await bench.write("HALO_CTRL", 0b010, error=True)
     errors += 1
     assert await bench.read("HALO_CTRL") == 0b101
-    await RisingEdge(clk)
-    dut.commit_take_i.value = 1
-    await FallingEdge(clk)
-    await ReadOnly()
-    assert value_of(dut.halo_cfg_o) == 0b101, "halo_cfg_o at the token"
-    await RisingEdge(clk)
-    dut.commit_take_i.value = 0
-    dut.evt_start_i.value = 1
-    await RisingEdge(clk)
-    dut.evt_start_i.value = 0
+    await bench.take_token(halo_cfg_o=0b101)
     await bench.pulse(frame_done_i=1)
     await bench.write("HALO_CTRL", 0b011, error=True)
     errors += 1
@@ -1144,13 +1144,7 @@ async def halo_settings_commit(dut):
 
     # Accepted again, then an immediate commit
     await bench.write("HALO_CTRL", 0b110)
-    await bench.write("COMMIT", 1)
-    for _ in range(4):
-        await FallingEdge(clk)
-        await ReadOnly()
-        if value_of(dut.commit_now_o):
-            break
-    assert value_of(dut.commit_now_o) == 1, "commit_now_o with nothing in flight"
+    await bench.commit_now()
     assert value_of(dut.halo_cfg_o) == 0b110, "halo_cfg_o at commit_now_o"
     assert await bench.read("APB_ERRORS") == errors
     await bench.finish(commit_now=1, errors=errors)
@@ -1162,7 +1156,6 @@ async def halo_counters(dut):
     bench = Bench(dut, 6_000)
     await bench.start()
     rng = bench.rng
-    clk = dut.clk_i
     largest_rx = pack_fields(HALO_RX_LAYOUT, flagged=1, discarded=7)
     largest = pack_fields(HALO_LAYOUT, sent=7, late=7, stored_plus=127, stored_minus=127, lost_plus=15, lost_minus=15)
     for _ in range(5):
@@ -1183,21 +1176,15 @@ async def halo_counters(dut):
     assert await bench.read("HALO_PLUS_DISCARDED") == 9
     assert await bench.read("HALO_MINUS_FLAGGED") == 0
 
-    # Preset near the top through the hierarchy, so that every one saturates
-    await RisingEdge(clk)
-    for k, name in enumerate(HALO_COUNTERS):
-        value = COUNTER_MAX - rng.randrange(1, 200)
-        dut.u_regs.gen_halo[k].u_counter.count_q.value = value
-        bench.model.counters[REG[name].offset] = value
-    stop = {"now": False}
-    task = cocotb.start_soon(drive_increments(bench, 0.9, stop))
-    for _ in range(300):
-        await bench.read(rng.choice(HALO_COUNTERS))
-    stop["now"] = True
-    await task
-    await bench.idle(2)
-    for name in HALO_COUNTERS:
-        assert await bench.read(name) == COUNTER_MAX, f"{name} did not saturate"
+    # Saturation
+    await saturate(
+        bench,
+        HALO_COUNTERS,
+        dut.u_regs.gen_halo,
+        lambda name: rng.randrange(1, 200),
+        300,
+        lambda: rng.choice(HALO_COUNTERS),
+    )
     await bench.finish(saturated_increments=300, clears=1)
 
 
