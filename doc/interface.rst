@@ -554,7 +554,12 @@ was low.
   stored when it is inside the region and outside the core, by the receiver's
   geometry of event *k*. An object in the core breaks the partition and is
   discarded, like one outside the region. A lane beat of an enabled side in a
-  cycle that is not open is discarded.
+  cycle that is not open is discarded. A lane counts by its valid bit, whatever
+  the active bit shows.
+- Outside events: before the first event after reset the inputs are ignored.
+  After the close of the latest started event, while no later event has
+  started (the timer hunts), a lane beat is discarded and counted when that
+  event had the side enabled.
 - Flag: an enabled side is flagged for event *k* when it has no rise in cycles
   ``P`` to ``P + 8``, when the crossing number of that rise differs, or when
   its event closes by a low active bit fewer than 40 cycles after the rise (a

@@ -986,10 +986,12 @@ suite.
        of the instance is made, so no run times a path from one unit's flop
        to another's through both clock trees and the wires between them, nor
        the instance ports through real wires.
-   * - Two outputs are not registered
+   * - Three outputs are not registered
      - ``commit_take_o`` of the cadence must act in the decision cycle, and
        ``prdata_o``/``pslverr_o`` of the register block answer in the APB
-       access phase without wait states.
+       access phase without wait states. The valid bits of the receive unit's
+       ``obj_o`` are the AND of three locate flops, so the exchange path to the
+       stores is as long as the link path.
    * - Model timing windows
      - The model returns no expectation for APB reads of a few status bits and
        counters within a few cycles of the change they report, because the
@@ -1183,14 +1185,15 @@ suite.
        on router violations. It does not check that the extracted network of
        a net reaches every pin of that net.
    * - Exchange output at the first edge of a reset
-     - The top-level checks require the output group to be zero from the
-       second rising edge after ``rst_ni`` falls and leave the first one
-       unchecked, because the specification does not say whether the edge
-       that resets the group already shows it low.
+     - The specification has the output group low from the first rising edge
+       after ``rst_ni`` falls. The top-level checks require it from the second
+       edge and leave the first one unchecked.
    * - Exchange beats outside every event
      - No test sends lane beats before the first event of a lock or while the
-       timer hunts with an enabled side. The specification does not say
-       whether such beats count in ``HALO_*_DISCARDED``.
+       timer hunts with an enabled side, so the rule of the specification for
+       them (ignored before the first event, discarded and counted after the
+       close of an enabled event) is checked only by the unit test of the
+       receive unit and the model tests.
    * - Exchange inputs from a testbench neighbour
      - The single-instance tests drive the input groups from a sender written
        in the testbench from the send rules, not from a second instance, and
@@ -1200,6 +1203,17 @@ suite.
      - Stored plus discarded against received is checked only for a side
        enabled in every event of the run. Runs that switch an enable rely on
        the model comparison of the counters.
+   * - Store slot proof at a small capacity
+     - ``store_slots`` proves the slot rule unbounded at a capacity of 4 with
+       both banks. At 16 and 24 it passed in one-off runs, and at 32 it was
+       not decided in 5 minutes, so the track store's size is covered by the
+       simulations and the bound checker only.
+   * - Two more register files in the regionizer
+     - The plan budgets the exchange without a new RAM. The exchange tracks of
+       each side sit in a 64x64 register file of their own, because the macro
+       takes one write a cycle and a cycle can bring a link track and a track
+       of each side. A register array of 64 entries per side would add about
+       8,000 flops to the unit.
    * - Register-file macros in one view
      - The macros have one typical timing view, read at both corners (design
        review L4).
