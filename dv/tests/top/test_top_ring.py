@@ -11,7 +11,7 @@ from . import checks
 from .registers import REG, region_center
 from .ring_env import (CENTER_PHI, ENABLES, NAMES, WIRING, Ring, RingStimulus, crossings, cycles_for,
                        local_to_global, physics_check, physics_problems, reference_trace)
-from .traffic import FIRST_BX, rng_for
+from .traffic import FIRST_BX
 
 RESET_CYCLES = 8
 RESET_CROSSING = 6  # the reset falls in this crossing

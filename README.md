@@ -7,9 +7,14 @@ particle-flow candidates, weights the neutral ones with PUPPI, sorts them by pt
 and ships the best 46 as one 48-word CRC-protected frame on an AXI4-Stream
 lane. A second lane carries a frame of the region's PUPPI candidates for a jet
 finder, selected and sorted on its own. Both lanes have a fixed latency of 256
-cycles. An APB4 port holds the registers, tables and counters.
+cycles. Instances on neighbouring phi regions of the same crossing can pass each
+other the objects of their phi halo on a halo exchange. An APB4 port holds the
+registers, tables and counters.
 
 ```
+ halo_minus ► halo_rx ─┐ (window, locate)
+ halo_plus ─► halo_rx ─┤                        halo out ◄─ send tap (phi edge band, 4 cycles after the link port)
+                       ▼                          ▲
  tracks ───► link_rx ─┐                        ┌─► puppi_vertex ─────────► puppi_cone x4 ─┐                    main keys
  hadronic ─► link_rx ─┤                        │   (3 PV sets)             (3 lane sets)   │              ┌─► sorter ──────► framer ─► out lane
  em ───────► link_rx ─┼─► regionizer ─ track ──┼─► had_linker ─┐                          ▼              │   cand_store ──┘ (2-frame buffer)
@@ -52,8 +57,15 @@ hadrons, electrons, muons, neutral hadrons and photons.
 - PUPPI candidate lane with its own sorter, word store and framer (tags 0xC3
   and 0x3C). Each lane decides its own drops, so backpressure on one lane
   never touches the other.
+- Halo exchange with the two neighbouring instances: an output group that
+  sends the link objects of the phi core's edge bands four cycles after their
+  link beat, one receive unit per side with a window check, its own locate
+  stages and flags in both frame headers, and class stores that take link
+  objects from the bottom and exchange objects from the top, so a region's own
+  objects are never pushed out by its neighbours'. With the exchange off the
+  instance is bit for bit what it was without it.
 - APB4 registers with shadow copies, a commit token that switches every stage
-  on one event, and 51 saturating counters.
+  on one event, and 59 saturating counters.
 
 What is seen at the ports and registers is specified in
 [doc/interface.rst](doc/interface.rst). The internal contracts are in
