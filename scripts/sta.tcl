@@ -134,8 +134,12 @@ if {[info exists ::env(GPF_SPEF)]} {
   report_checks -path_delay $other -group_path_count 10 -fields {fanout slew cap} > $other_paths
   puts "OTHER $corner $other [figure [sta::worst_slack -$other]] [figure [sta::total_negative_slack -$other]]"
 } else {
-  # Resets are not buffered before placement, so only data pins are timed
+  # Resets are not buffered before placement, so only data pins are timed.
+  # rst_ni also feeds the data pin of the exchange's reset synchronizer, and
+  # on one unbuffered net to every reset pin it would fail by tens of ns. That
+  # path is timed in the regionizer's layout once the net is buffered.
   set sta_recovery_removal_checks_enabled 0
+  set_false_path -from [get_ports -quiet rst_ni]
 }
 
 report_checks -path_delay $check -group_path_count 10 -fields {fanout slew cap} > $::env(GPF_PATHS)
