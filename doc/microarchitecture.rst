@@ -230,24 +230,91 @@ Parameters ``Capacity`` (objects per event) and ``HasVertex`` (the muon link).
 gpf_regionizer
 ~~~~~~~~~~~~~~
 
-Inputs: the cadence strobes (``evt_start_i``, ``evt_ctx_i``, ``settle_i``,
-``swap_i``, ``swap_parity_i``), per link ``obj_valid_i``, ``obj_vertex_i``,
-``obj_parity_i``, ``obj_data_i``, ``hdr_accept_i`` and ``link_flags_i``
-(``link_flags_t [NumLinks-1:0][1:0]``), ``cfg_i`` and ``commit_now_i``.
+The regionizer loads the event geometry, locates the link objects in four
+``gpf_regionizer_locate`` units and counts them against the region. The stores
+and the read side sit in ``gpf_region_store``, which takes the located objects
+straight from the locate output flops. The stores are kept in a unit of their
+own so that the regionizer stays small enough to be laid out whole.
 
-Outputs:
+.. list-table::
+   :header-rows: 1
 
-- the track stream ``trk_slot_o`` (``slot_t``), ``trk_o`` (``local_track_t``)
-  and ``desc_o`` (``evt_desc_t`` with ``bx``, ``flags``, ``vtx_missing``,
-  ``commit`` and ``set``), slot s in event cycle 66 + s, valid when slot s
-  holds a track,
-- the read side of the bank, stable in event cycles 65 to 97: ``had_o``,
-  ``had_valid_o``, ``em_o``, ``em_valid_o``, ``mu_o``, ``mu_valid_o``,
-  ``vtx_z0_o``, ``vtx_valid_o``,
-- ``cnt_o`` (``region_cnt_t [NumLinks-1:0]``) and ``vertex_missing_o``
-  (pulse in event cycle 65 for an event without a vertex word).
+   * - Port
+     - Type
+     - Meaning
+   * - ``evt_start_i``, ``evt_ctx_i``, ``settle_i``
+     -
+     - Cadence strobes
+   * - ``obj_valid_i``, ``obj_vertex_i``, ``obj_parity_i``, ``obj_data_i``,
+       ``hdr_accept_i``
+     - ``[NumLinks-1:0]``, data ``[NumLinks-1:0][WordW-1:0]``
+     - Link receiver outputs
+   * - ``cfg_i``, ``halo_cfg_i``, ``commit_now_i``
+     - ``cfg_t``, ``halo_cfg_t``, 1
+     - Geometry shadow, exchange enables and the immediate commit
+   * - ``located_o``
+     - ``located_t [NumLinks-1:0]``
+     - Located objects, two cycles after the locate inputs
+   * - ``halo_o``
+     - ``halo_group_t``
+     - Exchange output group
+   * - ``cnt_o``
+     - ``region_cnt_t [NumLinks-1:0]``
+     - Objects inside and outside the region
+   * - ``halo_cnt_o``
+     - ``halo_send_cnt_t``
+     - Sent and late counts of the send tap
 
-``trk_valid_o`` marks a stream slot that holds a track.
+Each link takes the event's geometry from the shadow when it accepts the header
+of the token's event, or at ``settle`` if it has none by then. A late beat of
+the previous event on that link is therefore still converted with the old
+geometry.
+
+The field ``located_t.in_region`` carries the locate unit's ``inside_o``. It
+cannot be named ``inside``, which is a SystemVerilog keyword.
+
+gpf_region_store
+~~~~~~~~~~~~~~~~
+
+The region store holds both event banks of every class and drives the track
+stream and the read side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``evt_start_i``, ``evt_ctx_i``, ``swap_i``, ``swap_parity_i``
+     -
+     - Cadence strobes
+   * - ``located_i``
+     - ``located_t [NumLinks-1:0]``
+     - Located link objects from ``gpf_regionizer``
+   * - ``link_flags_i``
+     - ``link_flags_t [NumLinks-1:0][1:0]``
+     - Link flags of each parity, for the descriptor
+   * - ``xobj_i``
+     - ``halo_obj_t [NumSides-1:0][NumLinks-1:0]``
+     - Located exchange objects of the receive units
+   * - ``trk_slot_o``, ``trk_valid_o``, ``trk_o``, ``desc_o``
+     - ``slot_t``, 1, ``local_track_t``, ``evt_desc_t``
+     - Track stream, slot s in event cycle 66 + s, valid when slot s holds a
+       track
+   * - ``had_o``, ``had_valid_o``, ``em_o``, ``em_valid_o``, ``mu_o``,
+       ``mu_valid_o``, ``vtx_z0_o``, ``vtx_valid_o``
+     -
+     - Read side of the bank, stable in event cycles 65 to 97
+   * - ``vertex_missing_o``
+     - 1
+     - Pulse in event cycle 65 for an event without a vertex word
+   * - ``halo_cnt_o``
+     - ``halo_store_cnt_t``
+     - Stored and lost counts of the exchange objects
+
+The descriptor carries ``bx``, ``flags``, ``vtx_missing``, ``commit`` and
+``set`` of the streamed event, so the unit keeps its own copy of the event
+context per parity.
 
 The two track banks share one ``gpf_ram_1r1w`` of 64 words, which maps to the
 64x64 macro. Bank b holds slot s at address 32b + s, and the 62-bit local track
@@ -270,11 +337,6 @@ and in the second case it reads empty from event cycle 98.
 
 A select in front of one output register replaces a third loaded copy of the
 banks. Both keep the outputs registered, and the select costs fewer cells.
-
-Each link takes the event's geometry from the shadow when it accepts the header
-of the token's event, or at ``settle`` if it has none by then. A late beat of
-the previous event on that link is therefore still converted with the old
-geometry.
 
 gpf_regs
 ~~~~~~~~
@@ -321,7 +383,8 @@ gpf_regs
      - Shadow of ``HALO_CTRL``
    * - ``halo_rx_cnt_i``, ``halo_cnt_i``
      - ``halo_rx_cnt_t [NumSides-1:0]``, ``halo_cnt_t``
-     - Halo counter increments of the receive units and the regionizer
+     - Halo counter increments of the receive units, the regionizer and the
+       region store
 
 The address decode works on pages (``paddr_i[11:8]``) and words
 (``paddr_i[7:2]``). The shadow words of page 0 are contiguous from 0x040 to
@@ -410,7 +473,7 @@ with the event, so two events in the array never share a limit.
      - Track stream, slot s in event cycle 66 + s
    * - ``had_i``, ``had_valid_i``
      - ``local_cluster_t [NumHad-1:0]``, ``[NumHad-1:0]``
-     - Read side of the regionizer
+     - Read side of the region store
    * - ``cfg_i``, ``commit_now_i``
      -
      - Shadow and immediate commit
@@ -448,7 +511,7 @@ which sees both results.
      - Track stream
    * - ``em_i``, ``em_valid_i`` (``mu_i``, ``mu_valid_i``)
      -
-     - Read side of the regionizer
+     - Read side of the region store
    * - ``cfg_i``, ``commit_now_i``
      -
      - Shadow and immediate commit
@@ -696,7 +759,8 @@ Halo exchange
 ~~~~~~~~~~~~~
 
 The exchange adds one ``gpf_halo_rx`` per side (``u_halo_rx_minus`` and
-``u_halo_rx_plus``), a send tap and two-ended stores in the regionizer, a
+``u_halo_rx_plus``), a send tap in the regionizer, two-ended stores in the
+region store, a
 flag queue in both framers and the ``HALO_`` registers. Every path from a port
 to a store has the same latency. A link beat taken in port cycle ``t`` is
 written to its store in cycle ``t + 5`` (stage A, stage B, the receiver's
@@ -878,17 +942,19 @@ of slot ``L``. The source codes are:
 
 Bit 1 marks an exchange object, and bit 0 then gives its side. A write in the
 cycle that clears its bank is not allowed (``NoWriteAtClear``), and the
-regionizer never produces one. The unit checks its own layout with
+region store never produces one. The unit checks its own layout with
 assertions: link slots below ``L``, exchange slots from ``C - X`` up, empty
 slots between them, and counts that match the sources.
 
-gpf_regionizer
-^^^^^^^^^^^^^^
+gpf_regionizer and gpf_region_store
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-New ports: ``halo_cfg_i`` (``halo_cfg_t``), ``xobj_i``
-(``halo_obj_t [NumSides-1:0][NumLinks-1:0]``, the receive units' objects),
-``halo_o`` (``halo_group_t``, the output group) and ``halo_cnt_o``
-(``halo_cnt_t``).
+The exchange ports are split between the two units. ``gpf_regionizer`` takes
+``halo_cfg_i`` (``halo_cfg_t``) and drives ``halo_o`` (``halo_group_t``, the
+output group) and the send counts. ``gpf_region_store`` takes ``xobj_i``
+(``halo_obj_t [NumSides-1:0][NumLinks-1:0]``, the receive units' objects) and
+drives the store counts. ``gpf_top`` merges the two count structs into the
+``halo_cnt_t`` of ``gpf_regs``.
 
 The stores take their slots from four ``gpf_store_slots`` (capacities 32, 24,
 16 and 4). The cluster and muon arrays take three writes a cycle: the link
@@ -920,7 +986,8 @@ input of it is gated by flops under the asynchronous reset, so the group is
 also low from the first edge after ``rst_ni`` falls, before the synchronous
 reset arrives.
 
-``halo_cnt_o`` comes from flops:
+The counts come from flops, ``sent`` and ``late`` in ``gpf_regionizer_send``
+and ``lost`` and ``stored`` in ``gpf_region_store``:
 
 .. list-table::
    :header-rows: 1
@@ -965,7 +1032,7 @@ gpf_regs
 New ports ``halo_cfg_o`` (``halo_cfg_t``, shadow of ``HALO_CTRL``),
 ``halo_rx_cnt_i`` (``halo_rx_cnt_t [NumSides-1:0]``) and ``halo_cnt_i``
 (``halo_cnt_t``). ``HALO_*_DISCARDED`` adds the receive unit's ``discarded``
-and the regionizer's ``lost`` of its side.
+and the region store's ``lost`` of its side.
 
 ``HALO_CTRL`` is a third shadow with the write, refusal and freeze rules of
 the other two, and the commit proof covers it with them. The eight counters

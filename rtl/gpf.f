@@ -10,6 +10,7 @@ rtl/gpf_regionizer_locate.sv
 rtl/gpf_store_slots.sv
 rtl/gpf_regionizer_send.sv
 rtl/gpf_regionizer.sv
+rtl/gpf_region_store.sv
 rtl/gpf_halo_rx.sv
 rtl/gpf_regs.sv
 rtl/gpf_had_linker_pe.sv

@@ -436,6 +436,19 @@ package gpf_pkg;
     return '0;
   endfunction
 
+  // LOCATED OBJECTS
+  // Link object after the region test, as the regionizer hands it to the stores
+  typedef struct packed {
+    logic                     valid;
+    logic                     vertex;
+    logic                     parity;
+    logic                     in_region;
+    logic                     core;
+    logic signed [LocalW-1:0] eta;
+    logic signed [LocalW-1:0] phi;
+    logic [WordW-1:0]         word;       // eta and phi fields read zero
+  } located_t;
+
   // EXCHANGE GROUPS
   typedef struct packed {
     logic             valid;
@@ -477,6 +490,16 @@ package gpf_pkg;
     logic                 flagged;
     logic [HaloSentW-1:0] discarded;  // outside an open cycle, the region, or in the core
   } halo_rx_cnt_t;
+
+  typedef struct packed {
+    logic [HaloSentW-1:0] sent;
+    logic [HaloSentW-1:0] late;
+  } halo_send_cnt_t;
+
+  typedef struct packed {
+    logic [NumSides-1:0][HaloStoredW-1:0]    stored;  // at the swap of the event
+    logic [NumSides-1:0][HaloStoreLossW-1:0] lost;    // no free slot, or taken by a link object
+  } halo_store_cnt_t;
 
   typedef struct packed {
     logic [HaloSentW-1:0]                    sent;

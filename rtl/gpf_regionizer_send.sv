@@ -1,9 +1,7 @@
-// Send tap that copies the link objects of the phi send band to the output group, and the exchange counters.
+// Send tap that copies the link objects of the phi send band to the output group, and its send counters.
 module gpf_regionizer_send
   import gpf_pkg::*;
-#(
-    localparam int unsigned StoreCountW = $clog2(NumTracks + 1)
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -22,16 +20,9 @@ module gpf_regionizer_send
     input logic [NumLinks-1:0][WordW-1:0] obj_data_i,
     input logic [NumLinks-1:0]            send_i,
 
-    // STORES
-    input logic [NumLinks-1:0][NumSides-1:0]                                side_full_i,
-    input logic [NumLinks-1:0][NumSides-1:0]                                side_lost_i,
-    input logic [NumLinks-1:0][         1:0][NumSides-1:0][StoreCountW-1:0] side_count_i,
-    input logic                                                             select_i,
-    input logic                                                             select_parity_i,
-
     // OUTPUT GROUP AND COUNTS
-    output halo_group_t halo_o,
-    output halo_cnt_t   halo_cnt_o
+    output halo_group_t    halo_o,
+    output halo_send_cnt_t halo_cnt_o
 );
 
   `include "gpf_assert.svh"
@@ -96,9 +87,9 @@ module gpf_regionizer_send
   // Synchronous reset, because the group feeds another instance. Every input
   // of the register is gated by flops under the asynchronous reset, so the
   // group also clears at the first edge after rst_ni falls.
-  logic        sync_rst_n;
-  halo_group_t halo_q;
-  halo_cnt_t   cnt_q;
+  logic           sync_rst_n;
+  halo_group_t    halo_q;
+  halo_send_cnt_t cnt_q;
 
   gpf_reset_sync #(
       .Stages(2)
@@ -122,27 +113,12 @@ module gpf_regionizer_send
   end
 
   // COUNTERS
-  // Lost counts every exchange object left without a slot. Stored sums the
-  // sides' slots of the bank selected in event cycle 63 and shows in cycle 64.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cnt_q <= '0;
     end else begin
       cnt_q.sent <= population(sent);
       cnt_q.late <= population(late);
-      for (int side = 0; side < NumSides; side++) begin
-        logic [HaloStoreLossW-1:0] lost;
-        logic [   HaloStoredW-1:0] stored;
-
-        lost   = '0;
-        stored = '0;
-        for (int link = 0; link < NumLinks; link++) begin
-          lost += HaloStoreLossW'(side_full_i[link][side]) + HaloStoreLossW'(side_lost_i[link][side]);
-          stored += HaloStoredW'(side_count_i[link][select_parity_i][side]);
-        end
-        cnt_q.lost[side]   <= lost;
-        cnt_q.stored[side] <= select_i ? stored : '0;
-      end
     end
   end
 

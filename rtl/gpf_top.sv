@@ -228,18 +228,20 @@ module gpf_top
   assign halo_mu_data_o = halo_out.lane[LinkMu].data;
 
   // REGISTERS
-  cfg_t                        cfg;
-  region_cnt_t  [NumLinks-1:0] region_cnt;
-  event_cnt_t                  event_cnt;
-  logic                        vertex_missing;
-  logic                        frame_done;
-  logic                        frame_commit;
-  event_cnt_t                  frame_cnt;
-  pup_cfg_t                    pup_cfg;
-  event_cnt_t                  pup_frame_cnt;
-  halo_cfg_t                   halo_cfg;
-  halo_rx_cnt_t [NumSides-1:0] halo_rx_cnt;
-  halo_cnt_t                   halo_cnt;
+  cfg_t                           cfg;
+  region_cnt_t     [NumLinks-1:0] region_cnt;
+  event_cnt_t                     event_cnt;
+  logic                           vertex_missing;
+  logic                           frame_done;
+  logic                           frame_commit;
+  event_cnt_t                     frame_cnt;
+  pup_cfg_t                       pup_cfg;
+  event_cnt_t                     pup_frame_cnt;
+  halo_cfg_t                      halo_cfg;
+  halo_rx_cnt_t    [NumSides-1:0] halo_rx_cnt;
+  halo_cnt_t                      halo_cnt;
+  halo_send_cnt_t                 halo_send_cnt;
+  halo_store_cnt_t                halo_store_cnt;
 
   // Frame counts come from the framer, event and lock counts from the front end
   always_comb begin
@@ -247,6 +249,14 @@ module gpf_top
     event_cnt.events         = evt_start;
     event_cnt.lock_lost      = lock_lost;
     event_cnt.vertex_missing = vertex_missing;
+  end
+
+  // Send counts come from the regionizer, store counts from the region store
+  always_comb begin
+    halo_cnt.sent   = halo_send_cnt.sent;
+    halo_cnt.late   = halo_send_cnt.late;
+    halo_cnt.stored = halo_store_cnt.stored;
+    halo_cnt.lost   = halo_store_cnt.lost;
   end
 
   gpf_regs u_regs (
@@ -317,6 +327,29 @@ module gpf_top
   );
 
   // REGIONIZER
+  located_t [NumLinks-1:0] located;
+
+  gpf_regionizer u_regionizer (
+      .clk_i,
+      .rst_ni,
+      .evt_start_i (evt_start),
+      .evt_ctx_i   (evt_ctx),
+      .settle_i    (settle),
+      .obj_valid_i (obj_valid),
+      .obj_vertex_i(obj_vertex),
+      .obj_parity_i(obj_parity),
+      .obj_data_i  (obj_data),
+      .hdr_accept_i(hdr_accept),
+      .cfg_i       (cfg),
+      .halo_cfg_i  (halo_cfg),
+      .commit_now_i(commit_now),
+      .located_o   (located),
+      .halo_o      (halo_out),
+      .cnt_o       (region_cnt),
+      .halo_cnt_o  (halo_send_cnt)
+  );
+
+  // REGION STORE
   slot_t                       trk_slot;
   logic                        trk_valid;
   local_track_t                trk;
@@ -330,24 +363,16 @@ module gpf_top
   logic signed    [   Z0W-1:0] vtx_z0;
   logic                        vtx_valid;
 
-  gpf_regionizer u_regionizer (
+  gpf_region_store u_region_store (
       .clk_i,
       .rst_ni,
       .evt_start_i     (evt_start),
       .evt_ctx_i       (evt_ctx),
-      .settle_i        (settle),
       .swap_i          (swap),
       .swap_parity_i   (swap_parity),
-      .obj_valid_i     (obj_valid),
-      .obj_vertex_i    (obj_vertex),
-      .obj_parity_i    (obj_parity),
-      .obj_data_i      (obj_data),
-      .hdr_accept_i    (hdr_accept),
+      .located_i       (located),
       .link_flags_i    (link_flags),
       .xobj_i          (halo_obj),
-      .cfg_i           (cfg),
-      .halo_cfg_i      (halo_cfg),
-      .commit_now_i    (commit_now),
       .trk_slot_o      (trk_slot),
       .trk_valid_o     (trk_valid),
       .trk_o           (trk),
@@ -360,10 +385,8 @@ module gpf_top
       .mu_valid_o      (mu_valid),
       .vtx_z0_o        (vtx_z0),
       .vtx_valid_o     (vtx_valid),
-      .halo_o          (halo_out),
-      .cnt_o           (region_cnt),
       .vertex_missing_o(vertex_missing),
-      .halo_cnt_o      (halo_cnt)
+      .halo_cnt_o      (halo_store_cnt)
   );
 
   // VERTEX ASSOCIATION

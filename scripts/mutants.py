@@ -51,6 +51,7 @@ UNIT_TESTS = {
     "rtl/gpf_regionizer_locate.sv": "dv/tests/unit/test_regionizer.py",
     "rtl/gpf_store_slots.sv": "dv/tests/unit/test_regionizer.py",
     "rtl/gpf_regionizer_send.sv": "dv/tests/unit/test_regionizer.py",
+    "rtl/gpf_region_store.sv": "dv/tests/unit/test_regionizer.py",
     "rtl/gpf_halo_rx.sv": "dv/tests/unit/test_halo_rx.py",
     "rtl/gpf_pf_arbiter.sv": "dv/tests/unit/test_vertex_arbiter.py",
     "rtl/gpf_puppi_vertex.sv": "dv/tests/unit/test_vertex_arbiter.py",

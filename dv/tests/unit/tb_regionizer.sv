@@ -83,24 +83,41 @@ module tb_regionizer
     cfg.halo_phi      = halo_phi_i;
   end
 
+  // The two units wired as in the top level
+  located_t        [NumLinks-1:0] located;
+  halo_send_cnt_t                 halo_send_cnt;
+  halo_store_cnt_t                halo_store_cnt;
+
   gpf_regionizer u_dut (
+      .clk_i       (clk_i),
+      .rst_ni      (unit_rst_n),
+      .evt_start_i (evt_start_i),
+      .evt_ctx_i   (evt_ctx_i),
+      .settle_i    (settle_i),
+      .obj_valid_i (obj_valid_i),
+      .obj_vertex_i(obj_vertex_i),
+      .obj_parity_i(obj_parity_i),
+      .obj_data_i  (obj_data_i),
+      .hdr_accept_i(hdr_accept_i),
+      .cfg_i       (cfg),
+      .halo_cfg_i  (halo_cfg_i),
+      .commit_now_i(commit_now_i),
+      .located_o   (located),
+      .halo_o      (halo_o),
+      .cnt_o       (cnt_o),
+      .halo_cnt_o  (halo_send_cnt)
+  );
+
+  gpf_region_store u_store (
       .clk_i           (clk_i),
       .rst_ni          (unit_rst_n),
       .evt_start_i     (evt_start_i),
       .evt_ctx_i       (evt_ctx_i),
-      .settle_i        (settle_i),
       .swap_i          (swap_i),
       .swap_parity_i   (swap_parity_i),
-      .obj_valid_i     (obj_valid_i),
-      .obj_vertex_i    (obj_vertex_i),
-      .obj_parity_i    (obj_parity_i),
-      .obj_data_i      (obj_data_i),
-      .hdr_accept_i    (hdr_accept_i),
+      .located_i       (located),
       .link_flags_i    (link_flags_i),
       .xobj_i          (xobj),
-      .cfg_i           (cfg),
-      .halo_cfg_i      (halo_cfg_i),
-      .commit_now_i    (commit_now_i),
       .trk_slot_o      (trk_slot_o),
       .trk_valid_o     (trk_valid_o),
       .trk_o           (trk_o),
@@ -113,10 +130,15 @@ module tb_regionizer
       .mu_valid_o      (mu_valid_o),
       .vtx_z0_o        (vtx_z0_o),
       .vtx_valid_o     (vtx_valid_o),
-      .cnt_o           (cnt_o),
-      .halo_o          (halo_o),
       .vertex_missing_o(vertex_missing_o),
-      .halo_cnt_o      (halo_cnt_o)
+      .halo_cnt_o      (halo_store_cnt)
   );
+
+  always_comb begin
+    halo_cnt_o.sent   = halo_send_cnt.sent;
+    halo_cnt_o.late   = halo_send_cnt.late;
+    halo_cnt_o.stored = halo_store_cnt.stored;
+    halo_cnt_o.lost   = halo_store_cnt.lost;
+  end
 
 endmodule

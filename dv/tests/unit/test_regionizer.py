@@ -1101,6 +1101,7 @@ def test_regionizer():
             "rtl/gpf_regionizer_locate.sv",
             "rtl/gpf_regionizer_send.sv",
             "rtl/gpf_regionizer.sv",
+            "rtl/gpf_region_store.sv",
             unit / "tb_regionizer.sv",
         ],
     )
@@ -1124,6 +1125,7 @@ def test_regionizer_macro():
             "rtl/gpf_regionizer_locate.sv",
             "rtl/gpf_regionizer_send.sv",
             "rtl/gpf_regionizer.sv",
+            "rtl/gpf_region_store.sv",
             unit / "tb_regionizer.sv",
         ],
         defines={"GPF_MACRO_RAM": 1},
