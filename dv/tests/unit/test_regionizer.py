@@ -606,6 +606,12 @@ async def run_scenario(dut, scenario):
     scenario.check_legal()
     rows = build_inputs(scenario)
     await reset(dut, IDLE)
+
+    # Outputs as reset leaves them, still shown until the first edge
+    for name in ("trk_valid_o", "trk_slot_o", "had_valid_o", "em_valid_o", "mu_valid_o", "vtx_valid_o",
+                 "vertex_missing_o"):
+        assert read(dut, name) == 0, f"{name} is not idle in reset"
+
     guard = cocotb.start_soon(watchdog(dut.clk_i, len(rows) + 50, "regionizer scenario"))
     checker = Checker(scenario)
     for cycle, row in enumerate(rows):
