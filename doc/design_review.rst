@@ -61,9 +61,10 @@ how we fixed it and the test or run that would fail if it came back.
        4,096-bit limit on inferred memories.
      - medium
      - Addressed arrays over 4,096 bits use ``gpf_ram_1r1w``. A local track
-       packs into 62 bits, and both regionizer track banks share one 64x64
-       register-file macro. The arbiter track copies, the candidate word
-       store and the output buffer sit on 128x64 macros.
+       packs into 62 bits, and the link tracks of both banks share one 64x64
+       register-file macro (the exchange tracks of each side have one of
+       their own, in ``gpf_region_store``). The arbiter track copies, the
+       candidate word store and the output buffer sit on 128x64 macros.
      - ``make synth``, whose synthesis step stops on an inferred memory
        above 4,096 bits
    * - R7
@@ -238,7 +239,10 @@ budgets of their own. The block port budgets add up as stated
 (block output by 20%, block input at 40%), the APB budgets at the block and at
 the instance leave 10% for each wire crossing, and ``rst_ni`` has recovery and
 removal checks from the resizer on and in the final timing, with no false path
-or disabled arc anywhere in the flow. No block input was found that cannot
+or disabled arc anywhere in the flow. (The exchange later added one false path
+to the timing of ``make synth`` before placement, from ``rst_ni``, whose
+unbuffered net feeds the reset synchronizer's data pin. The layout notes give
+its reason.) No block input was found that cannot
 reach its flops within its budget. ``gpf_pf_arbiter`` and ``gpf_regionizer``
 were timed only after global placement, before the resizer buffers their
 high-fanout nets. Since then every unit has been laid out on its own, and no

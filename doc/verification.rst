@@ -1203,12 +1203,21 @@ suite.
      - Stored plus discarded against received is checked only for a side
        enabled in every event of the run. Runs that switch an enable rely on
        the model comparison of the counters.
+   * - Reset net left out of the synthesis timing
+     - ``make synth`` times the netlist before placement, when ``rst_ni``
+       reaches every reset pin on one unbuffered net. Since the exchange's
+       reset synchronizer takes ``rst_ni`` on a data pin, that net would fail
+       setup by about 23 ns there, so the timing before placement has a false
+       path from ``rst_ni``. The path is timed in the layout of
+       ``gpf_regionizer`` once the net is buffered, against the port budget
+       of a unit input, and at the instance it is budgeted like every other
+       path between units.
    * - Store slot proof at a small capacity
      - ``store_slots`` proves the slot rule unbounded at a capacity of 4 with
        both banks. At 16 and 24 it passed in one-off runs, and at 32 it was
        not decided in 5 minutes, so the track store's size is covered by the
        simulations and the bound checker only.
-   * - Two more register files in the regionizer
+   * - Two more register files in the store unit
      - The plan budgets the exchange without a new RAM. The exchange tracks of
        each side sit in a 64x64 register file of their own, because the macro
        takes one write a cycle and a cycle can bring a link track and a track
