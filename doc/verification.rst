@@ -1026,18 +1026,22 @@ suite.
      - M56 sends band 3 to band 2's median and RMS in the weight unit.
        ``scripts/mutants.py`` has no operator for it, so it was written by
        hand together with ``puppi_four_bands``, the test it names, and not
-       drawn. It counts among the 51 rows and the 43 killed, but toward
+       drawn. It counts among the 68 rows and the 60 killed, but toward
        neither the control nor the arithmetic target. It shows that the
        four-band test tells the bands apart, not how well the suite catches
        a drawn fault.
    * - CI run time
-     - The last ``.ci/run``, on a clean clone with an empty HOME and
-       ``JOBS=2``, held to two cores of the machine by ``taskset`` while a
-       synthesis ran on others, took 30 min 0 s. The pytest session of
-       ``make coverage`` took 16 min 28 s for 289 tests, so lint, test and
-       elaboration together miss the ten minutes aimed at. ``puppi_accuracy``
-       and the five ``puppi_range_*`` runs take about 19 minutes of worker
-       time. A machine with two cores of its own has not been timed.
+     - A ``.ci/run`` of the exchange's final RTL, on a clean clone with an
+       empty HOME and ``JOBS=2``, held to two cores of the machine by
+       ``taskset`` while layouts ran on others, took 47 min 6 s, past the
+       half hour aimed at. The pytest session of ``make coverage`` took
+       29 min 19 s for 369 tests, so lint, test and elaboration together miss
+       the ten minutes aimed at. That run failed three fault rows (two whose
+       lines had moved, one survivor), which were fixed before the landing
+       run. ``puppi_accuracy`` and the five ``puppi_range_*`` runs take about
+       19 minutes of worker time, and the ring test builds three instances in
+       about 5 minutes. A machine with two cores of its own has not been
+       timed.
    * - Accuracy at a small RMS
      - The accuracy target is claimed over the median and RMS ranges of the
        specification. It is met at the reset PUPPI registers
@@ -1153,7 +1157,7 @@ suite.
        a path between units.
    * - Unit layouts at several revisions
      - Each unit's figures come from ``make pnr`` at the revision named in the
-       layout notes, from cae2dce to 4d43169. A unit keeps them while its
+       layout notes, from cae2dce to ed4b11f. A unit keeps them while its
        synthesized RTL, the SDC and its effective configuration are
        unchanged, which we checked by the git history of ``rtl/`` and by
        printing the flow variables of every unit before and after the flow
@@ -1162,8 +1166,8 @@ suite.
        versions of the flow and its tools are not recorded.
    * - Second instances share a layout
      - The hadronic and electromagnetic link receivers, the PUPPI framer (only
-       its two tag constants differ) and the second sorter and word store are
-       not laid out on their own. The track and the muon link receivers are.
+       its two tag constants differ), the second sorter and word store and the
+       plus side's exchange receive unit are not laid out on their own. The track and the muon link receivers are.
    * - Scripts above the aimed size
      - ``scripts/`` and the Tcl of ``syn/`` hold about 1,600 lines against the
        1,500 aimed at, of which the fault runner and the coverage reader take

@@ -76,11 +76,12 @@ known issues in [doc/verification.rst](doc/verification.rst). Software includes
 
 ## Measured results
 
-### Release 1.0 and the PUPPI candidate lane
+### Release 1.0, the PUPPI candidate lane and the halo exchange
 
 Every feature of the requirements' release 1.0 is built and tested at the top
-level, and the PUPPI candidate lane, the first piece of the later hardware
-work, is built and tested on both lanes. The known issues list no data
+level, and the first two pieces of the later hardware work are built and
+tested: the PUPPI candidate lane on both lanes, and the halo exchange between
+neighbouring instances on one instance and on a chain of three. The known issues list no data
 corruption or hang. The instance is laid out unit by unit from one
 configuration and one SDC (`make pnr BLOCK=<unit>`), and every unit meets
 setup at WC, hold at BC, recovery and removal of `rst_ni`, slew and
@@ -92,7 +93,7 @@ These targets are missed, or met only in part:
 
 - The ten minutes aimed at for lint, test and elaboration are missed, because
   the pytest session of `make coverage`, which stands in for `make test` in
-  CI, took 16 min 28 s for 289 tests on two cores.
+  CI, took 29 min 19 s for 369 tests on two cores.
 - The commit rules of the register proof are only partly restated as
   concurrent assertions. No assertion requires `commit_now_o` when a commit
   waits with nothing in flight, and the scoreboards check it instead.
@@ -100,8 +101,15 @@ These targets are missed, or met only in part:
   that the extracted network of a net reaches every pin of that net.
 - The instance's ports and the paths between units are timed only against
   the port budgets of the SDC, because no assembled layout is made.
-- Each PUPPI cone slice synthesizes to about 35,000 cells, over the project's
-  own budget of about 30,000 cells per unit, which is not a requirement.
+- Each PUPPI cone slice synthesizes to about 35,000 cells and the store unit
+  of the regionizer to about 34,000, over the project's own budget of about
+  30,000 cells per unit, which is not a requirement. Both are laid out whole.
+- The exchange tracks take two more 64x64 register files, where the plan
+  budgeted the exchange without a new RAM.
+- The two-ended store is proved at a capacity of 4 only. At 32 the proof was
+  not decided in 5 minutes.
+- The half hour aimed at for the whole CI run is missed: 47 min 6 s on two
+  cores, within the 60 minutes allowed.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -116,17 +124,21 @@ These targets are missed, or met only in part:
 | PUPPI accuracy across the stated median (640 to 1,920) and RMS (256 to 1,024) range | at least 99% of neutrals at each edge and the middle | 100% at all five settings, 2,449 neutrals each, no miss, and no miss among the 1,567 to 1,860 partially weighted per setting | `make test` (`puppi_range_*`) |
 | PUPPI accuracy with a different median and RMS per eta band | at least 99% of neutrals | 100% of 1,345 neutrals in four bands (201 to 607 per band) and of the 945 partially weighted, no miss in any band | `make test` (`puppi_four_bands`) |
 | The two streams suppress differently (design review P1) | conservation on both frames and both sets of counters | main suppresses 1 and the PUPPI stream 2 in the minimal event, both conserve, and so do `CAND_*` and `PUP_CAND_*` | `make test` (`pup_suppression_differs`) |
-| One-line RTL faults caught | 30 faults drawn across the units, half in control logic, each killed or proved equivalent, at most two waived | 57 faults, 21 in control logic, of which 49 killed, 6 proved equivalent by eqy and 2 waived (M14, M31). The six newest (M57 to M62) were drawn by the script from the lines that the PUPPI lane changed, four of them in control logic, and all six are killed. M56 was written by hand for `puppi_four_bands` | `make mutants` |
+| Halo exchange, single instance | each case of the review (H1 to H4, H6) and of the test plan bit-exact on both lanes, with the output group and the `HALO_` counters | all 13 pass: the active bit rising at phases 0, 8, 9 and one before 0 on each side, back-to-back full events with a side disabled by a commit, geometry and enables rewritten under a leading neighbour and a missing hadronic link, the two ends of the track and muon stores meeting, an active bit cut short, three writes to one store in one cycle, crossing mismatch, missing neighbour, objects in the core and outside the region, phi wrap, one side switched in mid-run, the send rule and `HALO_LATE`, random initial state, and reset in mid-traffic with accesses in the first cycle after it | `make test` (`test_top_halo`) |
+| Halo exchange at full occupancy | 1,000 events with the exchange on both sides, no input stall, one frame per cadence on each lane, latency 256 | 1,000 events, tready never low, one frame per 48 cycles on each lane, every header at phase 0 plus 256, every frame and the output group bit-exact | `make test` (`halo_full_occupancy_1000`) |
+| Ring of three instances | every frame of every instance bit-exact on both lanes, and the middle region's frame equal to the one with its whole halo on the links (review H5) | all 5 pass (phase-0 skews of -4 and +4, a neighbour reset in mid-event, the receiver reset in mid-traffic, link beats after phase 39). The physics check compares 8 of 18 crossings in each skew case and prints the 10 left out (2 with a store past capacity, 8 with a tie in dR squared) | `make test` (`test_top_ring`) |
+| Two-ended store | no slot written twice in a cycle and no exchange object on a link slot, no link object lost, stored plus discarded equal to received per side | proved unbounded at a capacity of 4 with both banks (k-induction at depth 2), every cover reached within 4 steps, and the same properties as concurrent SVA in a checker bound into every simulation of the unit, each shown to fire on a deliberate fault | `make formal` (`store_slots`), `make test` |
+| One-line RTL faults caught | 30 faults drawn across the units, half in control logic, each killed or proved equivalent, at most two waived | 68 faults, 28 in control logic, of which 60 killed, 6 proved equivalent by eqy and 2 waived (M14, M31). The twelve newest (M63 to M68, M70 to M75) were drawn by the script from the lines that the halo exchange changed, eight of them in control logic, and all twelve are killed. M27 and M69 left the table because their lines are gone (the two-ended stores replaced M27's store enable, and the split of the stores renamed M69's operands). M56 was written by hand for `puppi_four_bands` | `make mutants` |
 | Sorter order and conservation, one frame per cadence | proved at 4 slots and 6 inputs, and for the framer, each at a stated depth | full proofs (sorter depth 12, framer depth 16 and unbounded PDR, at the main and at the PUPPI tags) | `make formal` |
 | Track claim, register commit, link receiver | proved at small sizes | full proofs (track claim at 4 objects and 8 tracks with k-induction depth 17, commit token over both settings ports at depth 3, receiver at every link size at depth 4), with reachability covers | `make formal` |
 | Proved properties as concurrent assertions | every property also written as concurrent SVA and run in Verilator | every property, three of them in checkers bound into their units (`ShadowAtCommit`, `EventConfigAtStart`, `HeaderView`, `ObjectData`), each shown to fire on a deliberate fault in a copy (`test_assertion_faults`). The commit outputs of the register proof are checked where they change but not where the rules require a change | `make formal`, `make test` |
 | Lint of the simulation and synthesis builds | Verilator `-Wall` and slang clean on each shipped build, every waiver with a reason, RTL formatted with Verible | clean on both builds, two waivers with reasons, and every file of `rtl/` and every SystemVerilog file of `dv/` as Verible formats it | `make lint` |
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
-| Line and branch coverage | 90% of lines and branches, every exclusion with a reason (we hold 90% for each RTL file and 95% for the instance) | 100% line in every RTL file, 100% branch except `gpf_puppi_cone.sv` at 97.2% (one arm shown unreachable), instance 100% line and 99.8% branch, 198 points excluded by the written rule (checker code and functions evaluated at elaboration) | `make coverage` |
-| Functional cover points | every point of the test plan reached | 87 of 87, among them each lane's drop, dropped flag and truncation and the two selections disagreeing both ways | `make coverage` |
-| CI run time | about 30 minutes, about 10 for lint, test and elaboration | 30 min 0 s with `JOBS=2` on a clean clone with an empty HOME, held to two cores by `taskset` (`make coverage` 16 min 28 s of pytest for 289 tests), all five targets passed | `.ci/run` (`make lint coverage elab mutants formal`) |
-| Synthesized instance, ideal clock and no wire load | the full-size design synthesized and timed | setup +1,077.7 ps (WC), hold +1.3 ps (BC), 339,706 cells, revision c6d0c99 | `make synth` |
-| Gate-level netlist | one top-level test passes on the synthesized netlist, and every control output is known after reset from X in Icarus | both pass on the synthesized netlist of the instance (revision c6d0c99): every control output known in the 16 cycles after reset from X, and 8 frames on each lane in 970 cycles, bit-exact with the model, CRC-checked and with a latency of 256 on both lanes | `make gls` |
+| Line and branch coverage | 90% of lines and branches, every exclusion with a reason (we hold 90% for each RTL file and 95% for the instance) | 100% line in every RTL file, 100% branch except `gpf_puppi_cone.sv` at 97.2% (one arm shown unreachable) and `gpf_framer.sv` at 98.1% (the empty flag queue at a frame, which the queue's assertion forbids), instance 100% line and 99.7% branch, 208 points excluded by the written rule (checker code and functions evaluated at elaboration) | `make coverage` |
+| Functional cover points | every point of the test plan reached | 127 of 127, among them each lane's drop, dropped flag and truncation, the two selections disagreeing both ways, and every exchange case of the test plan (the active bit at each edge of the window, a cut-short side, a side flagged in a frame, the three writes to one store, the ends of a store meeting, a late link beat, a reset while a side is open) | `make coverage` |
+| CI run time | about 30 minutes, about 10 for lint, test and elaboration | 47 min 6 s with `JOBS=2` on a clean clone with an empty HOME, held to two cores by `taskset` beside layouts (`make coverage` 29 min 19 s of pytest for 369 tests), at revision ed4b11f, where three fault rows failed and were fixed after. The landing revision passed all five targets in 27 min 19 s with `JOBS=4` on the eight cores of the machine beside a layout | `.ci/run` (`make lint coverage elab mutants formal`) |
+| Synthesized instance, ideal clock and no wire load | the full-size design synthesized and timed | setup +1,080.9 ps (WC), hold +1.3 ps (BC), 375,737 cells, revision ed4b11f, with one false path from the unbuffered `rst_ni` before placement (layout notes) | `make synth` |
+| Gate-level netlist | one top-level test passes on the synthesized netlist, and every control output is known after reset from X in Icarus | both pass on the synthesized netlist of the instance (revision ed4b11f): every control output, the exchange output group included, known after reset from X, and 8 frames on each lane in 986 cycles, bit-exact with the model, CRC-checked and with a latency of 256 on both lanes | `make gls` |
 | Layout, unit by unit | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC at 320 MHz, separate minimum and maximum delays on all ports (we also hold recovery and removal of `rst_ni`, slew and capacitance) | every unit below, each with its revision | `make pnr BLOCK=<unit>` |
 
 ### Layout of each unit
@@ -142,16 +154,18 @@ unchanged since the revision named. Cells leave out fill and tap cells.
 | Unit | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Cells | Area (um2) | DRC | Revision |
 |---|---|---|---|---|---|---|
 | `gpf_puppi_cone` (one layout for the four slices) | +400.2 | +24.1 | 34,428 | 4,503 | 0 | d087316 |
+| `gpf_region_store` | REGION_STORE_README |
 | `gpf_pf_arbiter` | +295.1 | +19.2 | 32,808 | 4,979 | 0 | 1df12f9 |
 | `gpf_em_linker` | +398.7 | +21.8 | 27,869 | 3,519 | 0 | 1df12f9 |
-| `gpf_regionizer` | +276.0 | +21.2 | 25,346 | 4,511 | 0 | 1df12f9 |
 | `gpf_had_linker` | +422.8 | +19.2 | 24,767 | 3,160 | 0 | d087316 |
-| `gpf_regs` | +243.2 | +38.8 | 20,966 | 2,657 | 0 | bd3b167 |
+| `gpf_regs` | +294.8 | +37.0 | 22,991 | 2,948 | 0 | ea0eb0a |
 | `gpf_sorter` (both lanes) | +400.1 | +32.1 | 19,852 | 2,859 | 0 | d087316 |
 | `gpf_puppi_weight` | +359.4 | +2.7 | 14,398 | 2,608 | 0 | cae2dce |
+| `gpf_regionizer` | +429.0 | +11.1 | 9,054 | 1,239 | 0 | ed4b11f |
+| `gpf_halo_rx` (one layout for both sides) | +391.5 | +11.4 | 5,747 | 987 | 0 | 6d8382c |
 | `gpf_mu_linker` | +437.4 | +10.4 | 5,465 | 683 | 0 | cae2dce |
 | `gpf_packer` | +369.9 | +13.7 | 5,141 | 707 | 0 | bd3b167 |
-| `gpf_framer` (both lanes) | +382.6 | +14.3 | 4,019 | 934 | 0 | 4d43169 |
+| `gpf_framer` (both lanes) | +400.8 | +11.8 | 4,136 | 949 | 0 | ea0eb0a |
 | `gpf_puppi_vertex` | +438.1 | +3.5 | 1,906 | 246 | 0 | 382a6cf |
 | `gpf_cand_store` (both lanes) | +436.9 | +11.7 | 991 | 665 | 0 | 8b2f901 |
 | `gpf_cadence` | +194.2 | +15.7 | 818 | 96 | 0 | 950b213 |
@@ -163,37 +177,43 @@ both corners, and no slew, capacitance or antenna violation, unconstrained
 endpoint or wire without parasitics. Each row comes from `make pnr
 BLOCK=<unit>`, and the muon link's receiver from the same target with
 `VERILOG_TOP_PARAMS="Capacity 4 HasVertex 1"`. The
-four cone slices differ only in a port, and the second sorter, word store and
+four cone slices differ only in a port, the two receive units of the exchange
+are one module with the same ports, and the second sorter, word store and
 framer of the PUPPI lane are the same modules (the framer with other tag
 constants), so they share these layouts.
 
 ### Synthesis
 
-`make synth` at revision c6d0c99 gave 339,706 cells for the instance,
-with +1,077.7 ps of setup slack at WC and +1.3 ps of hold slack at BC on an
-ideal clock with no wire load, so these slacks show the logic depth only. The
-SDC gives every port other than the clock a minimum and a maximum delay, and
-it has no timing exception.
+`make synth` at revision ed4b11f gave 375,737 cells for the instance,
+with +1,080.9 ps of setup slack at WC and +1.3 ps of hold slack at BC on an
+ideal clock with no wire load, so these slacks show the logic depth only.
+Before placement `rst_ni` is one unbuffered net to every reset pin, so that
+timing has one false path, from `rst_ni`, which also feeds the data pin of the
+exchange's reset synchronizer. The layout of `gpf_regionizer` times that path
+once the net is buffered. The SDC gives every port other than the clock a
+minimum and a maximum delay, and it has no timing exception.
 
 | Unit | Instances | Cells per instance, submodules included |
 |---|---|---|
-| `gpf_puppi_cone` | 4 | 34,683 to 35,556 |
-| `gpf_had_linker` (24 PEs) | 1 | 29,315 |
-| `gpf_pf_arbiter` (sums, neutral pass) | 1 | 26,594 |
-| `gpf_em_linker` (claim network) | 1 | 25,559 |
-| `gpf_regionizer` (4 locate units) | 1 | 23,068 |
-| `gpf_sorter` | 2 (both lanes) | 20,949 and 20,950 |
-| `gpf_regs` (51 counters) | 1 | 20,567 |
-| `gpf_puppi_weight` | 1 | 12,040 |
-| `gpf_mu_linker` (claim network) | 1 | 4,898 |
-| `gpf_packer` | 1 | 3,613 |
-| `gpf_framer` | 2 (both lanes) | 3,602 and 3,569 |
-| `gpf_puppi_vertex` | 1 | 1,272 |
+| `gpf_puppi_cone` | 4 | 34,961 to 35,192 |
+| `gpf_region_store` (stores, read side, track stream) | 1 | 33,975 |
+| `gpf_pf_arbiter` (sums, neutral pass) | 1 | 26,626 |
+| `gpf_had_linker` (24 PEs) | 1 | 25,477 |
+| `gpf_em_linker` (claim network) | 1 | 25,429 |
+| `gpf_regs` (59 counters) | 1 | 23,373 |
+| `gpf_sorter` | 2 (both lanes) | 20,985 each |
+| `gpf_puppi_weight` | 1 | 12,135 |
+| `gpf_halo_rx` (4 locate units) | 2 (both sides) | 8,617 each |
+| `gpf_regionizer` (4 locate units, send tap) | 1 | 8,281 |
+| `gpf_mu_linker` (claim network) | 1 | 4,807 |
+| `gpf_framer` | 2 (both lanes) | 3,727 and 3,696 |
+| `gpf_packer` | 1 | 3,586 |
+| `gpf_puppi_vertex` | 1 | 1,399 |
 | `gpf_cadence` | 1 | 604 |
 | `gpf_link_rx` | 4 | 498 to 550 |
 | `gpf_cand_store` | 2 (both lanes) | 451 each |
 
-The units add up to 339,688 cells, so 18 cells of the instance lie outside
+The units add up to 375,719 cells, so 18 cells of the instance lie outside
 them. The register-file macros count as cells.
 
 
@@ -212,7 +232,7 @@ make lint coverage elab mutants formal
 | `make coverage` | The same tests once on coverage models, then line, branch and cover-point coverage per unit, failing under target |
 | `make elab` | Yosys reads the whole design and fails on any latch, loop, undriven or multiply driven net |
 | `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs its test, or proves it equivalent with eqy |
-| `make formal` | SymbiYosys proofs of the sorter, the framer at both tag pairs, the track claim, the register commit and the link receiver |
+| `make formal` | SymbiYosys proofs of the sorter, the framer at both tag pairs, the track claim, the register commit, the link receiver and the two-ended store slots |
 | `make synth` | OpenROAD flow synthesis on ASAP7 at 320 MHz, cells per unit and slack at both corners (outside CI) |
 | `make pnr BLOCK=<unit>` | Places and routes one unit in `build/` to detailed route, times it with extracted parasitics at both corners and prints its figures, failing on any violation (outside CI) |
 | `make gls` | Stream test on both lanes and reset check on the synthesized netlist of `make synth` in Icarus (outside CI) |
