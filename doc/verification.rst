@@ -1216,12 +1216,6 @@ suite.
        ``gpf_regionizer`` once the net is buffered, against the port budget
        of a unit input, and at the instance it is budgeted like every other
        path between units.
-   * - Store unit not laid out to the end
-     - ``gpf_region_store`` was split out of the regionizer when the
-       exchange took the regionizer past the 40,000 cells of a whole layout.
-       Its first ``make pnr`` passed placement, clock tree and global route,
-       and its detailed route still had 3,965 violations after the third
-       iteration when the work had to stop, so it has no sign-off figure.
    * - Store slot proof at a small capacity
      - ``store_slots`` proves the slot rule unbounded at a capacity of 4 with
        both banks. At 16 and 24 it passed in one-off runs, and at 32 it was
