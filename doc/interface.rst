@@ -5,8 +5,9 @@ One instance of the correlator takes one detector region every 48 cycles of a
 320 MHz clock on four 64-bit AXI4-Stream links, builds particle-flow candidates
 from it and emits one 48-word frame per region on a 64-bit AXI4-Stream lane.
 A second lane of the same kind carries a frame of the region's PUPPI
-candidates for a jet finder. Instances on neighbouring phi regions of the same
-crossing can exchange the objects of their phi halo.
+candidates for a jet finder, and a third lane carries the seeded-cone jets of
+that stream with the event's HT and missing HT. Instances on neighbouring phi
+regions of the same crossing can exchange the objects of their phi halo.
 This document states what is seen at the ports and registers. It is the
 reference for the transaction model and the tests. Where the RTL and this
 document disagree, this document decides which one is fixed.
@@ -21,7 +22,7 @@ integrator bridges the link and control clocks into it.
 ``rst_ni`` is asynchronous and active low. The integrator deasserts it
 synchronously to ``clk_i``. While it is low:
 
-- every link ``tready`` is low, both output ``tvalid`` are low and ``pready_o`` is low,
+- every link ``tready`` is low, every output ``tvalid`` is low and ``pready_o`` is low,
   so no port accepts a transfer while the logic behind it is in reset,
 - the cadence timer is hunting, every register returns to its reset value and
   every counter is zero,
@@ -92,6 +93,14 @@ Ports
      - out, in, out
      - 1 each
      - PUPPI lane handshake, ``tlast`` on the trailer word
+   * - ``jet_tdata_o``
+     - out
+     - 64
+     - Jet frame word
+   * - ``jet_tvalid_o``, ``jet_tready_i``, ``jet_tlast_o``
+     - out, in, out
+     - 1 each
+     - Jet lane handshake, ``tlast`` on the trailer word
    * - ``halo_*_o``, ``halo_minus_*_i``, ``halo_plus_*_i``
      - out, in, in
      - 273 each
@@ -149,7 +158,7 @@ them.
      - Input held until
      - Output valid by
      - Output held until
-   * - Links, both output lanes, exchange groups, ``pready_o``, ``rst_ni``
+   * - Links, the three output lanes, exchange groups, ``pready_o``, ``rst_ni``
      - 625
      - 62
      - 1,250
@@ -1003,6 +1012,228 @@ written and transferred. A drop of a PUPPI frame counts in
 written. Backpressure on one lane never delays, drops or changes anything on
 the other.
 
+Jet lane
+--------
+
+The jet lane carries, for every started event, one frame of seeded-cone jets
+found in the event's PUPPI stream, with the event's HT and missing HT. It
+reads the PUPPI stream exactly as it leaves the PUPPI candidate store, so a
+dropped PUPPI frame still gives its jets and backpressure on the PUPPI lane
+never changes them. Its settings and counters carry the prefix ``JET_``.
+
+Input
+~~~~~
+
+The input of event *k* is the 46 slots of its PUPPI frame, in slot order,
+which is the order of the PUPPI stream's key. A slot is valid when it is below
+the PUPPI emitted count. Only valid slots take part. From a candidate word the
+jet stage uses ``pt`` (14 bits, 0.25 GeV), ``eta`` (signed 12) and ``phi``
+(signed 11), all as they are on the lane.
+
+Clustering
+~~~~~~~~~~
+
+Seeds are numbered 0 to 15 in the order they are made. The valid slots are
+taken one at a time in slot order, and each one is handled by the first rule
+that applies:
+
+1. It joins the first seed, in seed order, whose cone holds it.
+2. It becomes the next seed when its ``pt`` is at or above
+   ``seed_threshold`` and fewer than 16 seeds exist.
+3. It is unclustered. An unclustered candidate whose ``pt`` is at or above
+   ``seed_threshold`` is also a lost seed.
+
+A seed is the first constituent of its own jet. A candidate is in the cone of
+a seed when ``dR2 <= cone_dr2``, computed in integers as follows:
+
+- ``deta = eta - seed_eta``,
+- ``dphi = phi - seed_phi``, then 1440 is subtracted when ``dphi >= 720`` and
+  added when ``dphi < -720``, so ``dphi`` lies in [-720, 720),
+- each difference is clamped to [-256, 256],
+- ``dR2 = deta^2 + dphi^2`` of the clamped differences.
+
+The clamp changes no outcome, because a clamped difference squares to 65536,
+which is above every ``cone_dr2``.
+
+A jet has the seed's ``eta`` and ``phi``. Its ``pt`` is the sum of its
+constituents' ``pt`` in 0.25 GeV, saturated at 65535, and its saturated bit
+is set when the sum passed 65535. Its count is the number of constituents,
+the seed included.
+
+For every event, the constituents of all jets plus the unclustered candidates
+equal the PUPPI emitted count. Because the stream is in key order, this is the
+outcome of the loop that takes the highest remaining candidate as a seed and
+removes every candidate within its cone, for at most 16 seeds.
+
+A jet counts in HT when its ``pt`` is at or above ``ht_threshold`` and
+``|eta| <= ht_eta``. These are the HT jets.
+
+Sums
+~~~~
+
+Every jet phi has a cosine ``C`` and a sine ``S`` from a quarter-wave table of
+361 integers:
+
+- ``Q(n) = round(16384 * cos(n * pi / 720))`` for ``n`` = 0 to 360, rounded
+  half away from zero (``Q(0)`` = 16384, ``Q(360)`` = 0),
+- with ``a = |phi|``: ``C = Q(a)`` for ``a <= 360`` and ``C = -Q(720 - a)``
+  otherwise,
+- ``S = Q(|360 - a|)``, negated when ``phi < 0``.
+
+Over the HT jets:
+
+- ``HT`` is the sum of ``pt``, 20 bits, 0.25 GeV. It cannot overflow.
+- ``SX`` and ``SY`` are the sums of ``pt * C`` and ``pt * S``, in units of
+  0.25 GeV / 16384.
+- ``MHX = floor(-SX / 64)`` and ``MHY = floor(-SY / 64)``, signed, in units of
+  0.25 GeV / 256. These are the MHT x and y of the sums word.
+
+The MHT magnitude and phi come from ``MHX`` and ``MHY`` by a CORDIC in
+vectoring mode, in integers. First a quadrant fold gives ``(x, y, z)``:
+
+- ``(MHX, MHY, 0)`` when ``MHX >= 0``,
+- ``(MHY, -MHX, 23040)`` when ``MHX < 0`` and ``MHY >= 0``,
+- ``(-MHY, MHX, -23040)`` when ``MHX < 0`` and ``MHY < 0``.
+
+Then 12 iterations, ``i`` = 0 to 11, where ``>>`` is an arithmetic shift
+(floor):
+
+- when ``y >= 0``: ``x' = x + (y >> i)``, ``y' = y - (x >> i)``,
+  ``z' = z + A[i]``,
+- when ``y < 0``: ``x' = x - (y >> i)``, ``y' = y + (x >> i)``,
+  ``z' = z - A[i]``,
+
+with ``A`` = 11520, 6801, 3593, 1824, 916, 458, 229, 115, 57, 29, 14, 7, which
+is ``round(atan(2^-i) * 720 * 64 / pi)``. The angle ``z`` is in units of
+pi/720/64. From the final ``x`` and ``z``:
+
+- ``MHT = min(1048575, (x * 39797 + 2^23) >> 24)``, 0.25 GeV, where 39797 is
+  ``round(2^16 / K)`` and ``K`` = 1.6467602 is the gain of 12 iterations,
+- ``MHT phi = wrap((z + 32) >> 6)``, in pi/720, where ``wrap`` adds or
+  subtracts 1440 to land in [-720, 720).
+
+An event without HT jets has ``MHX = MHY = 0``, ``MHT = 0`` and an MHT phi of
+``wrap((25563 + 32) >> 6)`` = 399, which carries no meaning.
+
+Frame
+~~~~~
+
+Every started event gives one jet frame of 20 words, unless it is dropped at
+the jet output buffer. Word 0 is the header, words 1 to 16 hold the jets in
+seed order with idle words (all zero) after the last jet, words 17 and 18 are
+the sums words and word 19 is the trailer. A jet word is never zero, because
+its count is at least 1.
+
+Header word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 11:0
+     - Expected crossing number of the event
+   * - 15:12
+     - zero
+   * - 20:16
+     - Jet count, 0 to 16
+   * - 22:21
+     - zero
+   * - 23
+     - Lost seed: the event has one or more lost seeds
+   * - 30:24
+     - PUPPI emitted count of the event
+   * - 31
+     - zero
+   * - 51:32
+     - Link flags, as in the main header
+   * - 52
+     - Vertex missing
+   * - 53
+     - Dropped: one or more jet frames were dropped since the previous jet frame
+   * - 54
+     - Minus side of the halo exchange flagged for the event
+   * - 55
+     - Plus side of the halo exchange flagged for the event
+   * - 63:56
+     - Tag 0x96
+
+The crossing number, link flags, vertex-missing flag and halo exchange flags
+are those of the PUPPI frame of the event. The dropped flag of another lane
+never shows here.
+
+Jet word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Format
+   * - 15:0
+     - ``pt``
+     - unsigned, 0.25 GeV, saturated at 65535
+   * - 27:16
+     - ``eta``
+     - signed 12, pi/720, the seed's
+   * - 38:28
+     - ``phi``
+     - signed 11, pi/720, the seed's
+   * - 44:39
+     - ``count``
+     - constituents, 1 to 46
+   * - 45
+     - ``saturated``
+     - the ``pt`` sum passed 65535
+   * - 46
+     - ``ht``
+     - the jet is an HT jet
+   * - 63:47
+     -
+     - zero
+
+Sums word 0 (word 17): ``HT`` 19:0, ``MHT`` 39:20, MHT phi 50:40 (signed),
+the number of HT jets 55:51, zero 63:56.
+
+Sums word 1 (word 18): ``MHX`` 31:0 and ``MHY`` 63:32, both signed 32 bits.
+
+Trailer word: unclustered count 7:0, lost-seed count 15:8, zero 23:16, tag
+0x69 31:24, CRC 63:32.
+
+The CRC is CRC-32 as ``zlib.crc32`` computes it, over 156 bytes: words 0 to
+18, each as 8 bytes little-endian, followed by the low 4 bytes of the trailer,
+little-endian.
+
+Lane and timing
+~~~~~~~~~~~~~~~
+
+``jet_tdata_o``, ``jet_tvalid_o``, ``jet_tready_i`` and ``jet_tlast_o``
+follow the rules of the main lane, ``jet_tlast_o`` on the trailer. With the
+lane ready, the header of the event whose phase 0 is at cycle ``P`` is on the
+lane at cycle ``P + 364``, the same for every event, and the rest of the frame
+follows on consecutive cycles. The lane then idles for 28 cycles until the
+next frame. The main and PUPPI lanes keep their latency of 256.
+
+The jet output buffer holds 40 words. At cycle ``P + 361`` the jet frame of
+the event is either written or dropped whole. Let ``W`` be the number of
+words of earlier jet frames that were written, minus the words transferred
+on the jet lane before cycle ``P + 361``. The frame is written when
+``W <= 20`` and dropped otherwise. A drop counts in ``JET_FRAMES_DROPPED``
+and sets the dropped flag of the next jet frame written. Backpressure on any
+lane never delays, drops or changes anything on another lane.
+
+Settings
+~~~~~~~~
+
+``JET_SEED``, ``JET_CONE`` and ``JET_HT`` are configuration registers like
+the others. The jet stage takes an event's settings when slot 0 of its PUPPI
+frame passes, at ``P + 255``, so an event runs with the configuration of
+Configuration and commit, end to end, on all three lanes.
+
+A jet frame is emitted only for an event whose PUPPI frame decision was made.
+A reset loses every jet frame not yet on the lane, and after a loss of lock
+the events in flight still give their jet frames.
+
 Registers
 ---------
 
@@ -1087,7 +1318,9 @@ occurrence is lost. Per-event counters (candidate counts, ``FRAMES``,
 ``FRAMES_DROPPED``) count when the event's frame is written or dropped. The
 ``PUP_`` counters count when the event's PUPPI frame is written or dropped,
 which is in the same cycle, and ``CNT_CLEAR`` clears them with the others by
-the same rule.
+the same rule. The ``JET_`` counters count when the event's jet frame is
+written or dropped, at ``P + 361``, whether or not its PUPPI frame was
+written.
 Per-link counters count as their beats are received.
 
 Register map
@@ -1110,7 +1343,7 @@ Configuration registers are marked S (shadow).
    * - 0x004
      - ``VERSION``
      - RO
-     - 31:0 0x00010200
+     - 31:0 0x00010300
    * - 0x008
      - ``CTRL``
      - RW
@@ -1239,6 +1472,18 @@ Configuration registers are marked S (shadow).
      - ``PUP_THR_PHOTON``
      - S
      - 13:0, 4
+   * - 0x0C8
+     - ``JET_SEED``
+     - S
+     - 13:0 ``seed_threshold``, candidate pt units, 20
+   * - 0x0CC
+     - ``JET_CONE``
+     - S
+     - 15:0 ``cone_dr2``, dR squared in (pi/720)^2, 8404
+   * - 0x0D0
+     - ``JET_HT``
+     - S
+     - 15:0 ``ht_threshold``, jet pt units, 120; 26:16 ``ht_eta``, 550
    * - 0x100 + 4i
      - ``HAD_RES[i]``
      - S
@@ -1369,6 +1614,21 @@ Event counters, at ``0x300`` plus:
    * - 0x5C
      - ``HALO_LATE``
      - object beats not sent because they were taken after phase 39
+   * - 0x60
+     - ``JET_FRAMES``
+     - jet frames written to their output buffer
+   * - 0x64
+     - ``JET_FRAMES_DROPPED``
+     - jet frames dropped
+   * - 0x68
+     - ``JET_JETS``
+     - sum of jet counts
+   * - 0x6C
+     - ``JET_UNCLUSTERED``
+     - sum of unclustered counts
+   * - 0x70
+     - ``JET_LOST_SEEDS``
+     - sum of lost-seed counts
 
 Where requests meet
 -------------------
@@ -1422,3 +1682,21 @@ Where requests meet
      - The first decides. The second opens nothing
    * - Active bit of a side rising in cycle ``P + 8`` and falling in ``P + 48``
      - Not flagged. The side closes in ``P + 48``
+   * - A candidate in the cones of two seeds
+     - It joins the seed made first
+   * - A candidate at ``dR2`` exactly ``cone_dr2`` from a seed
+     - It is in the cone
+   * - A candidate that would be a seventeenth seed
+     - Unclustered and counted as a lost seed. Later candidates can still
+       join the first 16 jets
+   * - Jet frame decision with exactly 20 words waiting
+     - The frame is written
+   * - PUPPI frame dropped
+     - The jet frame of the event is built from the same slots, and decided
+       on its own
+   * - ``JET_*`` settings written in cycle ``P + 255``, the first cycle in which
+       ``COMMIT_BUSY`` of the token's event reads 0
+     - The event at ``P`` keeps the settings of its token. The write takes
+       effect with the next commit
+   * - Counter clear and the increments of a jet frame decision
+     - Every counter holds its increment

@@ -1068,6 +1068,129 @@ An assertion checks that ``rst_no`` only ever changes to the value that
 ``rst_ni`` had ``Stages`` edges earlier. It waits until ``rst_ni`` has passed
 the whole chain, because the flops start with random values.
 
+Jet lane
+~~~~~~~~
+
+The jet lane hangs off the PUPPI framer and runs on its own fixed schedule.
+Cycles below are event cycles. The header leaves the lane at event cycle 362,
+which is port cycle ``P + 364``.
+
+.. code-block:: text
+
+    pup_cand_store -> pup_framer --> PUPPI lane
+                        | tap (slot s in 253 + s)
+                        v
+                   jet_chain (16 x jet_pe) --closes--> jet_sums ---words---> jet_framer --> jet lane
+                   settings copy at slot 0            jet store (2 banks)   decision in 359
+                                                      HT, MHT x/y, CORDIC   header on the lane in 362
+
+.. list-table:: Jet schedule
+   :header-rows: 1
+
+   * - Event cycle
+     - Step
+   * - 251
+     - PUPPI framer decision
+   * - 253 + s
+     - Slot s on the PUPPI framer's tap, slot 0 with the event record. The
+       chain copies the settings in 253 when the record carries the token
+   * - 254 + s + 3j
+     - Slot s in the first stage of PE j
+   * - 302 + 3j
+     - PE j closes its jet on ``jet_o``
+   * - 348
+     - Event record out of the chain, with the jet, unclustered and
+       lost-seed counts
+   * - 359
+     - Jet framer decision, header into the buffer
+   * - 360 to 377
+     - Words 1 to 18 from the sums unit
+   * - 378
+     - Trailer
+   * - 362
+     - Header on the jet lane
+
+gpf_framer tap
+^^^^^^^^^^^^^^
+
+With ``TapEnable`` set, the framer registers every slot word it reads for
+its frame, with its markers, on ``tap_o`` (``frame_tap_t``) one cycle after
+it takes the word, so slot s is on the tap in event cycle 253 + s for a
+written and a dropped frame alike. ``tap_evt_o`` (``tap_evt_t``) holds the
+event's crossing number, link flags, vertex-missing and exchange flags,
+commit token, written bit and emitted count, and is valid with
+``tap_o.first``. With ``TapEnable`` clear both outputs are zero.
+
+gpf_jet_chain and gpf_jet_pe
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Contract
+   * - ``tap_i``, ``tap_evt_i``
+     - ``frame_tap_t``, ``tap_evt_t``
+     - The PUPPI framer's tap, slot s in 253 + s
+   * - ``jet_cfg_i``, ``commit_now_i``
+     - ``jet_cfg_t``, 1
+     - Shadow settings. Copied to the active settings in the cycle of
+       ``tap_i.first`` when ``tap_evt_i.commit`` is set, and on
+       ``commit_now_i``. An event whose first slot meets ``commit_now_i``
+       keeps the active settings from before it
+   * - ``jet_o``, ``jet_index_o``, ``jet_close_o``
+     - ``jet_t``, ``[JetIndexW-1:0]``, 1
+     - PE j's jet in 302 + 3j, every PE every event, ``valid`` clear when
+       the PE made no seed
+   * - ``jet_cfg_o``
+     - ``jet_cfg_t``
+     - Settings of the event whose jets close, from PE 0's close to PE 15's
+   * - ``evt_o``, ``evt_valid_o``
+     - ``jet_evt_t``, 1
+     - The event record in 348
+
+The event's settings travel down the chain with its first marker, so every
+PE uses them for the whole event even when a commit applies at once while
+the event is in the chain.
+
+gpf_jet_sums
+^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Contract
+   * - ``jet_i``, ``jet_index_i``, ``jet_close_i``, ``jet_cfg_i``
+     - as the chain's
+     - Closed jets, written into the bank of the event's parity in the jet
+       store (32 words on a ``gpf_ram_1r1w``) with their HT bit
+   * - ``evt_i``, ``evt_valid_i``
+     - ``jet_evt_t``, 1
+     - The chain's event record
+   * - ``frame_start_o``, ``frame_evt_o``
+     - 1, ``jet_evt_t``
+     - Decision strobe in 359, record held until the next strobe
+   * - ``word_o``, ``word_valid_o``
+     - ``[WordW-1:0]``, 1
+     - Frame words 1 to 18 in 360 to 377: the jet words in seed order with
+       zero after the last jet, then the two sums words
+
+The jet store has two banks because the next event's PE 0 closes in
+350, before the framer reads jet 0 of this event.
+
+gpf_jet_framer
+^^^^^^^^^^^^^^
+
+Takes the strobe, the record and the words of the sums unit, forms the
+header and trailer, computes the CRC-32 with the functions of
+``gpf_crc_pkg`` that ``gpf_framer`` also uses, and writes the 40-word output
+buffer (a ``gpf_ram_1r1w``) or drops the frame. The lane has the output
+register and skid of ``gpf_framer``. ``cnt_o`` (``jet_cnt_t``) reports the
+decision in 360 for a written and a dropped frame alike.
+
 gpf_ram_1r1w
 ~~~~~~~~~~~~
 

@@ -109,6 +109,8 @@ package gpf_pkg;
   localparam logic [7:0] TrailerTag = 8'h5A;
   localparam logic [7:0] PupHeaderTag = 8'hC3;  // PUPPI candidate lane
   localparam logic [7:0] PupTrailerTag = 8'h3C;
+  localparam logic [7:0] JetHeaderTag = 8'h96;  // jet lane
+  localparam logic [7:0] JetTrailerTag = 8'h69;
 
   // PARTICLE IDS
   typedef enum logic [IdW-1:0] {
@@ -435,6 +437,145 @@ package gpf_pkg;
   function automatic halo_cfg_t halo_cfg_default();
     return '0;
   endfunction
+
+  // JET STAGE
+  // Event cycles, as for the schedule above.
+  localparam int unsigned NumJets = 16;  // seed PEs
+  localparam int unsigned JetPeCycles = 3;  // cycles per PE step
+  localparam int unsigned JetTapCycle = 253;  // PUPPI slot 0 on the framer tap
+  localparam int unsigned JetCloseCycle = 302;  // PE 0 closes, PE j closes 3j later
+  localparam int unsigned JetEventCycle = 348;  // event record out of the chain
+  localparam int unsigned JetDecisionCycle = 359;
+  localparam int unsigned JetHeaderPortCycle = 364;  // port cycles after the phase-0 beat
+  localparam int unsigned JetFrameWords = 20;
+  localparam int unsigned JetIndexW = 4;  // PE number
+  localparam int unsigned JetNumW = 5;  // 0 to 16 jets
+  localparam int unsigned JetCountW = 6;  // 0 to 46 constituents
+  localparam int unsigned JetPtW = 16;  // 0.25 GeV, saturating
+  localparam int unsigned JetDiffW = 10;  // clamped differences
+  localparam int signed JetDiffClamp = 256;
+  localparam int unsigned JetDr2W = 18;  // dR squared of clamped differences
+  localparam int unsigned HtW = 20;  // 0.25 GeV
+  localparam int unsigned MhtW = 20;  // 0.25 GeV, saturating
+  localparam int unsigned MhtXyW = 32;  // 2^-8 of 0.25 GeV
+  localparam int unsigned TrigW = 16;  // signed, 2^-14
+  localparam int unsigned TrigFracW = 14;
+  localparam int unsigned TrigQuarter = 360;  // table entries 0 to 360
+  localparam int unsigned MhtShift = 6;  // product sums to MHT x and y
+  localparam int unsigned CordicIterations = 12;
+  localparam int unsigned CordicAngleFracW = 6;  // angle unit pi/720/64
+  localparam int unsigned CordicAngleW = 18;
+  localparam int signed CordicQuarterTurn = 23040;  // 90 degrees
+  localparam int unsigned CordicGain = 39797;  // 2^16 over the gain of 12 iterations
+  localparam int unsigned CordicGainShift = 24;
+
+  typedef struct packed {
+    logic [OutPtW-1:0] seed_threshold;  // candidate pt units
+    logic [Dr2W-1:0]   cone_dr2;
+    logic [JetPtW-1:0] ht_threshold;
+    logic [EtaW-2:0]   ht_eta;
+  } jet_cfg_t;
+
+  function automatic jet_cfg_t jet_cfg_default();
+    jet_cfg_t cfg;
+    cfg.seed_threshold = 14'd20;
+    cfg.cone_dr2       = 16'd8404;
+    cfg.ht_threshold   = 16'd120;
+    cfg.ht_eta         = 11'd550;
+    return cfg;
+  endfunction
+
+  // PUPPI framer tap, one slot a cycle after the frame decision
+  typedef struct packed {
+    logic             active;  // one of the frame's slot cycles
+    logic             first;   // slot 0, with the event on tap_evt_t
+    logic             last;    // final slot
+    logic             valid;   // slot below the emitted count
+    logic [WordW-1:0] word;    // zero when not valid
+  } frame_tap_t;
+
+  typedef struct packed {
+    logic [BxW-1:0]             bx;
+    link_flags_t [NumLinks-1:0] flags;
+    logic                       vtx_missing;
+    logic [NumSides-1:0]        halo;         // exchange flags of the frame
+    logic                       commit;       // carries the commit token
+    logic                       written;      // PUPPI frame written, not dropped
+    logic [CountW-1:0]          emitted;      // PUPPI emitted count
+  } tap_evt_t;
+
+  // Jet as a PE closes it
+  typedef struct packed {
+    logic                   valid;      // PE seeded in the event
+    logic                   saturated;  // pt sum saturated
+    logic [JetCountW-1:0]   count;
+    logic signed [PhiW-1:0] phi;        // seed's
+    logic signed [EtaW-1:0] eta;        // seed's
+    logic [JetPtW-1:0]      pt;
+  } jet_t;
+
+  // Event record of the jet lane, from the chain to the framer
+  typedef struct packed {
+    tap_evt_t           tap;
+    logic [JetNumW-1:0] jets;
+    logic [CountW-1:0]  unclustered;
+    logic [CountW-1:0]  lost_seeds;
+  } jet_evt_t;
+
+  typedef struct packed {
+    logic [16:0]            reserved;
+    logic                   ht;         // counts in HT
+    logic                   saturated;
+    logic [JetCountW-1:0]   count;
+    logic signed [PhiW-1:0] phi;
+    logic signed [EtaW-1:0] eta;
+    logic [JetPtW-1:0]      pt;
+  } jet_word_t;
+
+  typedef struct packed {
+    logic [7:0]             zero;
+    logic [JetNumW-1:0]     ht_jets;
+    logic signed [PhiW-1:0] mht_phi;
+    logic [MhtW-1:0]        mht;
+    logic [HtW-1:0]         ht;
+  } jet_sums_word_t;
+
+  typedef struct packed {
+    logic signed [MhtXyW-1:0] mht_y;
+    logic signed [MhtXyW-1:0] mht_x;
+  } jet_mht_word_t;
+
+  typedef struct packed {
+    logic [7:0]                 tag;
+    logic                       halo_plus;
+    logic                       halo_minus;
+    logic                       dropped;      // jet frames dropped since the previous one
+    logic                       vtx_missing;
+    link_flags_t [NumLinks-1:0] flags;
+    logic                       zero2;
+    logic [CountW-1:0]          pup_emitted;
+    logic                       lost_seed;
+    logic [1:0]                 zero1;
+    logic [JetNumW-1:0]         jets;
+    logic [3:0]                 spare;
+    logic [BxW-1:0]             bx;
+  } jet_header_t;
+
+  typedef struct packed {
+    logic [CrcW-1:0] crc;
+    logic [7:0]      tag;
+    logic [7:0]      zero;
+    logic [7:0]      lost_seeds;
+    logic [7:0]      unclustered;
+  } jet_trailer_t;
+
+  typedef struct packed {
+    logic               frame_written;
+    logic               frame_dropped;
+    logic [JetNumW-1:0] jets;
+    logic [CountW-1:0]  unclustered;
+    logic [CountW-1:0]  lost_seeds;
+  } jet_cnt_t;
 
   // LOCATED OBJECTS
   // Link object after the region test, as the regionizer hands it to the stores
