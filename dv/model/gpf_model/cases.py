@@ -1,9 +1,12 @@
 import json
+import math
 from pathlib import Path
 
-from .formats import (LINKS, MU, Cluster, LinkHeader, Muon, Track, Vertex, bx_advance, pack_cluster,
-                      pack_link_header, pack_muon, pack_track, pack_vertex)
+from .formats import (CAPACITY, LINKS, MU, PT_OUT_MAX, TRK, Cluster, LinkHeader, Muon, Track, Vertex, bx_advance,
+                      pack_cluster, pack_link_header, pack_muon, pack_track, pack_vertex)
+from .generator import EventObjects
 from .model import Trace
+from .region import wrap_phi
 
 WORDS = {
     "header": lambda fields: pack_link_header(LinkHeader(**fields)),
@@ -47,3 +50,38 @@ def load_case(path):
            for cycle, kind, address, data, strobes in case.get("apb", [])]
     trace = Trace(ready_cycle=case["ready_cycle"], beats=beats, end_cycle=case["end_cycle"], apb=apb)
     return trace, case.get("expect", {})
+
+
+# JET EVENTS
+def core_track(config, local_eta, local_phi, output_pt):
+    """A PV track in the core whose charged candidate has the given output pt."""
+    eta = max(-2048, min(2047, local_eta + config["center_eta"]))
+    return Track(pt=min(0xFFFF, 2 * output_pt), eta=eta, phi=wrap_phi(local_phi + config["center_phi"]), z0=0,
+                 charge=1)
+
+
+def seed_grid(config, count=17, bx=0, joiner=True):
+    """Tracks that each seed a jet of their own, in falling pt on a grid wider than the cone.
+
+    With joiner, a soft track next to the first seed comes last in the PUPPI
+    stream, after any seed beyond the sixteenth.
+    """
+    spacing = math.isqrt(config["cone_dr2"]) + 1
+    etas = range(-config["core_eta_half"], config["core_eta_half"], spacing)
+    phis = range(-config["core_phi_half"], config["core_phi_half"], spacing)
+    points = [(eta, phi) for phi in phis for eta in etas][:count]
+    if len(points) < count or count + joiner > CAPACITY[TRK]:
+        raise ValueError(f"the core holds {len(points)} seeds {spacing} apart, {count} asked")
+
+    top = max(config["seed_threshold"], config["pup_thr_hadron"], 1) + count
+    tracks = [core_track(config, eta, phi, top - index) for index, (eta, phi) in enumerate(points)]
+    if joiner:
+        eta, phi = points[0]
+        tracks.append(core_track(config, eta + 1, phi, max(config["pup_thr_hadron"], 1)))
+    return EventObjects(bx=bx, tracks=tracks, vertex=Vertex(0))
+
+
+def saturated_jet(config, count=5, bx=0):
+    """count tracks at full output pt within a few units of the core centre, one jet whose sum passes 65535."""
+    tracks = [core_track(config, 0, index, PT_OUT_MAX) for index in range(count)]
+    return EventObjects(bx=bx, tracks=tracks, vertex=Vertex(0))

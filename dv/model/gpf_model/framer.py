@@ -27,11 +27,11 @@ def build_frame(bx, built, emitted_words, suppressed, truncated, link_flags, vtx
 
 
 class OutputBuffer:
-    """Frame decisions at P + 253 against the words still waiting in the 96-word buffer."""
+    """Frame decisions against the words still waiting in a buffer of two frames."""
 
-    LIMIT = FRAME_WORDS
-
-    def __init__(self, transfer_cycles=None):
+    def __init__(self, transfer_cycles=None, frame_words=FRAME_WORDS):
+        self.frame_words = frame_words
+        self.limit = frame_words
         self.transfer_cycles = None if transfer_cycles is None else sorted(transfer_cycles)
         self.written_words = 0
         self.nominal_cycles = []          # lane always ready, the cycle of every written word
@@ -49,11 +49,11 @@ class OutputBuffer:
 
     def decide(self, decision_cycle, header_cycle):
         """Return (written, dropped flag for the frame) for the frame decided at decision_cycle."""
-        if self.waiting(decision_cycle) > self.LIMIT:
+        if self.waiting(decision_cycle) > self.limit:
             self.drop_pending = True
             return False, False
         dropped_flag, self.drop_pending = self.drop_pending, False
-        self.written_words += FRAME_WORDS
+        self.written_words += self.frame_words
         start = max(header_cycle, self.nominal_cycles[-1] + 1 if self.nominal_cycles else header_cycle)
-        self.nominal_cycles.extend(range(start, start + FRAME_WORDS))
+        self.nominal_cycles.extend(range(start, start + self.frame_words))
         return True, dropped_flag

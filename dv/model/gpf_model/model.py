@@ -2,10 +2,12 @@ from dataclasses import dataclass, field
 
 from .cadence import run_cadence
 from .candidates import charged_candidates, neutral_candidates, neutral_seeds, pv_flags, subtract
-from .formats import (CAPACITY, CLOSE_PHASE, DECISION_PHASE, EM, HAD, HEADER_PHASE, LINKS, MU, PUP_HEADER_TAG,
-                      PUP_TRAILER_TAG, SIDES, unpack_vertex)
+from .formats import (CAPACITY, CLOSE_PHASE, DECISION_PHASE, EM, HAD, HEADER_PHASE, JET_DECISION_PHASE,
+                      JET_FRAME_WORDS, JET_HEADER_PHASE, LINKS, MU, PUP_HEADER_TAG, PUP_TRAILER_TAG, SIDES,
+                      unpack_vertex)
 from .framer import OutputBuffer, build_frame
 from .halo import BANK_READ_PHASE, check_halo_in, receive_side, send, store_event
+from .jets import JetOutcome, build_jet_frame, run_jets
 from .linking import link_objects
 from .packer import pack, pack_puppi
 from .receiver import run_link
@@ -23,10 +25,11 @@ class Trace:
     """What the ports showed between two resets.
 
     beats holds one list per link of (cycle, data, last, user) transfers, apb
-    the accesses as (cycle, write, address, data, strobes). out_transfers and
-    pup_transfers are the cycles of the words accepted on the main and the
-    PUPPI lane, or None for a lane that was always ready. halo_in maps "minus"
-    and "plus" to the HaloBeat list of that input group in cycle order.
+    the accesses as (cycle, write, address, data, strobes). out_transfers,
+    pup_transfers and jet_transfers are the cycles of the words accepted on the
+    main, the PUPPI and the jet lane, or None for a lane that was always ready.
+    halo_in maps "minus" and "plus" to the HaloBeat list of that input group in
+    cycle order.
     """
 
     ready_cycle: int
@@ -36,6 +39,7 @@ class Trace:
     out_transfers: list | None = None
     pup_transfers: list | None = None
     halo_in: dict = field(default_factory=dict)
+    jet_transfers: list | None = None
 
 
 @dataclass
@@ -47,7 +51,9 @@ class Event:
     objects of the exchange fill a store from the top. The pup_ fields are the
     PUPPI stream of the same event: its counts, the emitted words in order,
     whether its PUPPI frame was dropped, and the 48 frame words (None when
-    dropped).
+    dropped). The jet_ fields are the jet lane of the event. Its jets are
+    found for every event, and jet_words stays None when the jet frame was
+    dropped or its decision lies after the end of the trace.
     """
 
     phase0: int
@@ -84,6 +90,10 @@ class Event:
     stores: dict = field(default_factory=dict)       # link name -> StoreLog
     extras: dict = field(default_factory=dict)       # link name -> cycles of extra object beats
     capacity_drops: dict = field(default_factory=dict)   # link name -> object beats beyond the capacity
+    jet: JetOutcome | None = None
+    jet_decided: bool = False
+    jet_dropped: bool = False
+    jet_words: list | None = None
 
     @property
     def header_cycle(self):
@@ -93,10 +103,22 @@ class Event:
     def decision_cycle(self):
         return self.phase0 + DECISION_PHASE
 
+    @property
+    def jet_header_cycle(self):
+        return self.phase0 + JET_HEADER_PHASE
+
+    @property
+    def jet_decision_cycle(self):
+        return self.phase0 + JET_DECISION_PHASE
+
+    @property
+    def jet_emitted(self):
+        return len(self.jet.jets)
+
 
 @dataclass
 class Result:
-    """frames and pup_frames hold the written frames of each lane in lane order."""
+    """frames, pup_frames and jet_frames hold the written frames of each lane in lane order."""
 
     events: list
     frames: list
@@ -110,6 +132,7 @@ class Result:
     commit_pending: Timeline | None = None
     pup_frames: list = field(default_factory=list)
     halo_out: list = field(default_factory=list)     # HaloBeat of every cycle the output group is not all zero
+    jet_frames: list = field(default_factory=list)
 
 
 def beyond_capacity(link, link_event):
@@ -182,7 +205,8 @@ class Model:
         # EVENTS
         buffer = OutputBuffer(trace.out_transfers)
         pup_buffer = OutputBuffer(trace.pup_transfers)
-        events, frames, pup_frames = [], [], []
+        jet_buffer = OutputBuffer(trace.jet_transfers, JET_FRAME_WORDS)
+        events, frames, pup_frames, jet_frames = [], [], [], []
         for index, start in enumerate(starts):
             config = configs[index]
             link_events = [link_result.events[index] for link_result in links]
@@ -207,6 +231,17 @@ class Model:
                                               PUP_HEADER_TAG, PUP_TRAILER_TAG, halo_flags=event.halo_flags)
                 pup_frames.append(event.pup_words)
             self.count_event(event, counters)
+
+            # The jet decision comes 108 cycles after the others, so it can fall after the end of the trace
+            if event.jet_decision_cycle <= end:
+                event.jet_decided = True
+                written, dropped_flag = jet_buffer.decide(event.jet_decision_cycle, event.jet_header_cycle)
+                event.jet_dropped = not written
+                if written:
+                    event.jet_words = build_jet_frame(event.bx, event.jet, event.pup_emitted, event.flags,
+                                                      event.vtx_missing, dropped_flag, event.halo_flags)
+                    jet_frames.append(event.jet_words)
+                self.count_jets(event, counters)
             events.append(event)
 
         # APB READS
@@ -218,7 +253,7 @@ class Model:
         return Result(events=events, frames=frames, counters=settled, apb_reads=reads, lock_log=cadence.lock_log,
                       apb_responses=responses, unsettled=unsettled, started=len(starts),
                       commit_busy=apb.tracker.busy, commit_pending=apb.tracker.pending, pup_frames=pup_frames,
-                      halo_out=sending.beats)
+                      halo_out=sending.beats, jet_frames=jet_frames)
 
     def build_event(self, start, config, link_events, counters, side_events=()):
         # STORES
@@ -278,6 +313,7 @@ class Model:
         event.pup_truncated = truncated
         event.pup_emitted = len(emitted_words)
         event.pup_emitted_words = emitted_words
+        event.jet = run_jets(emitted_words, len(emitted_words), config)
         return event
 
     def count_exchange(self, start, side_events, logs, counters):
@@ -313,6 +349,13 @@ class Model:
         counters.add("PUP_CAND_SUPPRESSED", decision, amount=event.pup_suppressed)
         if event.vtx_missing:
             counters.add("VERTEX_MISSING", decision, event.phase0 + 8, decision)
+
+    def count_jets(self, event, counters):
+        decision = event.jet_decision_cycle
+        counters.add("JET_FRAMES_DROPPED" if event.jet_dropped else "JET_FRAMES", decision)
+        counters.add("JET_JETS", decision, amount=len(event.jet.jets))
+        counters.add("JET_UNCLUSTERED", decision, amount=len(event.jet.unclustered))
+        counters.add("JET_LOST_SEEDS", decision, amount=len(event.jet.lost_seeds))
 
     def answer_reads(self, trace, apb, counters, cadence):
         locked = Timeline()

@@ -51,12 +51,14 @@ EVENT_COUNTERS = ("EVENTS", "FRAMES", "FRAMES_DROPPED", "LOCK_LOST", "VERTEX_MIS
 HALO_COUNTERS = ("HALO_MINUS_FLAGGED", "HALO_MINUS_STORED", "HALO_MINUS_DISCARDED", "HALO_PLUS_FLAGGED",
                  "HALO_PLUS_STORED", "HALO_PLUS_DISCARDED", "HALO_SENT", "HALO_LATE")
 HALO_COUNTER_BASE = 0x340
+JET_COUNTERS = ("JET_FRAMES", "JET_FRAMES_DROPPED", "JET_JETS", "JET_UNCLUSTERED", "JET_LOST_SEEDS")
+JET_COUNTER_BASE = 0x360
 FLAG_COUNTERS = {"bx_mismatch": "BX_MISMATCH", "truncated": "TRUNCATED", "overlong": "OVERLONG",
                  "missing": "MISSING", "framing": "FRAMING"}
 
 REGISTERS = [
     Register("ID", 0x000, "RO", (Field("id", 0, 32, 0x47504643),)),
-    Register("VERSION", 0x004, "RO", (Field("version", 0, 32, 0x00010200),)),
+    Register("VERSION", 0x004, "RO", (Field("version", 0, 32, 0x00010300),)),
     Register("CTRL", 0x008, "RW", (Field("cnt_clear", 0, 1, 0),)),
     Register("COMMIT", 0x00C, "RW", (Field("commit", 0, 1, 0),)),
     Register("STATUS", 0x010, "RO", (Field("locked", 0, 1, 0), Field("commit_busy", 1, 1, 0),
@@ -94,6 +96,9 @@ REGISTERS += [
     _shadow("PUP_THR_MUON", 0x0BC, Field("pup_thr_muon", 0, 14, 4)),
     _shadow("PUP_THR_NEUTRAL", 0x0C0, Field("pup_thr_neutral", 0, 14, 4)),
     _shadow("PUP_THR_PHOTON", 0x0C4, Field("pup_thr_photon", 0, 14, 4)),
+    _shadow("JET_SEED", 0x0C8, Field("seed_threshold", 0, 14, 20)),
+    _shadow("JET_CONE", 0x0CC, Field("cone_dr2", 0, 16, 8404)),
+    _shadow("JET_HT", 0x0D0, Field("ht_threshold", 0, 16, 120), Field("ht_eta", 16, 11, 550)),
 ]
 REGISTERS += [_shadow(f"HAD_RES{i}", 0x100 + 4 * i, Field(f"had_res{i}", 0, 16, 16 + 8 * i)) for i in range(16)]
 REGISTERS += [_shadow(f"EM_RES{i}", 0x140 + 4 * i, Field(f"em_res{i}", 0, 16, 8 + 4 * i)) for i in range(16)]
@@ -101,6 +106,7 @@ REGISTERS += [Register(f"{prefix}_{name}", 0x200 + 0x40 * link + 4 * index, "CNT
               for link, prefix in enumerate(LINKS) for index, name in enumerate(LINK_COUNTERS)]
 REGISTERS += [Register(name, 0x300 + 4 * index, "CNT") for index, name in enumerate(EVENT_COUNTERS)]
 REGISTERS += [Register(name, HALO_COUNTER_BASE + 4 * index, "CNT") for index, name in enumerate(HALO_COUNTERS)]
+REGISTERS += [Register(name, JET_COUNTER_BASE + 4 * index, "CNT") for index, name in enumerate(JET_COUNTERS)]
 
 BY_OFFSET = {register.offset: register for register in REGISTERS}
 BY_NAME = {register.name: register for register in REGISTERS}
@@ -121,15 +127,15 @@ def config_from_shadow(shadow):
             if item.signed and raw >> (item.width - 1):
                 raw -= 1 << item.width
             values[item.name] = raw
-    config = {name: value for name, value in values.items() if not name[-1].isdigit()}
-    for group, count in (("band_edge", 3), ("dz_cut", 4), ("puppi_median", 4), ("puppi_rms", 4),
-                         ("had_res", 16), ("em_res", 16)):
-        config[group] = tuple(values[f"{group}{index}"] for index in range(count))
+    config = dict(values)
+    for group, count in GROUP_SIZES.items():
+        config[group] = tuple(config.pop(f"{group}{index}") for index in range(count))
     return config
 
 
+GROUP_SIZES = {"band_edge": 3, "dz_cut": 4, "puppi_median": 4, "puppi_rms": 4, "had_res": 16, "em_res": 16}
+GROUPS = tuple(GROUP_SIZES)
 RESET_CONFIG = config_from_shadow(reset_shadow())
-GROUPS = ("band_edge", "dz_cut", "puppi_median", "puppi_rms", "had_res", "em_res")
 
 
 def shadow_from_config(config):

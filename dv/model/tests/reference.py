@@ -10,6 +10,7 @@ SPEC_RESET = dict(
     had_res=tuple(16 + 8 * i for i in range(16)), em_res=tuple(8 + 4 * i for i in range(16)),
     pup_weight_threshold=16, pup_thr_hadron=4, pup_thr_electron=4, pup_thr_muon=4, pup_thr_neutral=4,
     pup_thr_photon=4, send_enable=0, rx_minus_enable=0, rx_plus_enable=0,
+    seed_threshold=20, cone_dr2=8404, ht_threshold=120, ht_eta=550,
 )
 
 THRESHOLD = {0: "thr_neutral", 1: "thr_photon", 2: "thr_hadron", 3: "thr_hadron", 4: "thr_electron",
