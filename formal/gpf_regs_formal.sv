@@ -19,7 +19,8 @@ module gpf_regs_formal #(
     input gpf_pkg::event_cnt_t                           event_cnt_i,
     input gpf_pkg::event_cnt_t                           pup_event_cnt_i,
     input gpf_pkg::halo_rx_cnt_t [gpf_pkg::NumSides-1:0] halo_rx_cnt_i,
-    input gpf_pkg::halo_cnt_t                            halo_cnt_i
+    input gpf_pkg::halo_cnt_t                            halo_cnt_i,
+    input gpf_pkg::jet_cnt_t                             jet_cnt_i
 );
 
   import gpf_pkg::cfg_t;
@@ -28,15 +29,20 @@ module gpf_regs_formal #(
   import gpf_pkg::pup_cfg_default;
   import gpf_pkg::halo_cfg_t;
   import gpf_pkg::halo_cfg_default;
+  import gpf_pkg::jet_cfg_t;
+  import gpf_pkg::jet_cfg_default;
 
   // Every settings port, compared as one
   typedef struct packed {
     cfg_t      main;
     pup_cfg_t  pup;
     halo_cfg_t halo;
+    jet_cfg_t  jet;
   } settings_t;
 
-  localparam settings_t SettingsDefault = {cfg_default(), pup_cfg_default(), halo_cfg_default()};
+  localparam settings_t SettingsDefault = {
+    cfg_default(), pup_cfg_default(), halo_cfg_default(), jet_cfg_default()
+  };
 
   localparam int unsigned CountW = $clog2(MaxInFlight + 1);
 
@@ -133,10 +139,11 @@ module gpf_regs_formal #(
   cfg_t main_cfg;
   pup_cfg_t pup_cfg;
   halo_cfg_t halo_cfg;
+  jet_cfg_t jet_cfg;
   settings_t cfg;
   logic commit_now;
 
-  assign cfg = {main_cfg, pup_cfg, halo_cfg};
+  assign cfg = {main_cfg, pup_cfg, halo_cfg, jet_cfg};
 
   gpf_regs u_regs (
       .clk_i           (clk_i),
@@ -167,7 +174,9 @@ module gpf_regs_formal #(
       .pup_event_cnt_i (pup_event_cnt_i),
       .halo_cfg_o      (halo_cfg),
       .halo_rx_cnt_i   (halo_rx_cnt_i),
-      .halo_cnt_i      (halo_cnt_i)
+      .halo_cnt_i      (halo_cnt_i),
+      .jet_cfg_o       (jet_cfg),
+      .jet_cnt_i       (jet_cnt_i)
   );
 
   // ADDRESS DECODE
@@ -187,7 +196,7 @@ module gpf_regs_formal #(
   assign write = access && pwrite_i;
 
   assign commit_word = page == 4'h0 && word == 6'h03;
-  assign shadow_word = (page == 4'h0 && word >= 6'h10 && word <= 6'h31) || (page == 4'h1 && word <= 6'h1F);
+  assign shadow_word = (page == 4'h0 && word >= 6'h10 && word <= 6'h34) || (page == 4'h1 && word <= 6'h1F);
   assign status_read = access && !pwrite_i && page == 4'h0 && word == 6'h04;
 
   // COMMIT MODEL

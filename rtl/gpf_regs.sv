@@ -34,15 +34,17 @@ module gpf_regs
     // halo exchange
     output halo_cfg_t                   halo_cfg_o,
     input  halo_rx_cnt_t [NumSides-1:0] halo_rx_cnt_i,
-    input  halo_cnt_t                   halo_cnt_i
+    input  halo_cnt_t                   halo_cnt_i,
+    // jet lane
+    output jet_cfg_t                    jet_cfg_o,
+    input  jet_cnt_t                    jet_cnt_i
 );
 
   `include "gpf_assert.svh"
 
-  localparam int unsigned CounterW = 32;
   localparam int unsigned InFlightW = 4;
   localparam logic [31:0] IdValue = 32'h4750_4643;
-  localparam logic [31:0] VersionValue = 32'h0001_0200;
+  localparam logic [31:0] VersionValue = 32'h0001_0300;
 
   // ADDRESS MAP
   // Pages are paddr_i[11:8], words within a page are paddr_i[7:2].
@@ -75,51 +77,15 @@ module gpf_regs
   localparam logic [5:0] WordHaloCtrl = 6'h23;
   localparam logic [5:0] WordPupSuppress = 6'h2C;
   localparam logic [5:0] WordPupThrHadron = 6'h2D;  // PUP_THR_* in class order to 0x31
+  localparam logic [5:0] WordJetSeed = 6'h32;
+  localparam logic [5:0] WordJetCone = 6'h33;
+  localparam logic [5:0] WordJetHt = 6'h34;
   localparam logic [5:0] WordShadowFirst = WordRegionCenter;
-  localparam logic [5:0] WordShadowLast = 6'h31;
+  localparam logic [5:0] WordShadowLast = WordJetHt;
   localparam logic [3:0] GroupMedian = 4'h9;  // words 0x24 to 0x27
   localparam logic [3:0] GroupRms = 4'hA;  // words 0x28 to 0x2B
   localparam logic [1:0] BlockHadRes = 2'd0;
   localparam logic [1:0] BlockEmRes = 2'd1;
-
-  // Counter index is the word offset within its block
-  localparam int unsigned NumLinkCounters = 9;
-  localparam int unsigned CntBxMismatch = 0;
-  localparam int unsigned CntTruncated = 1;
-  localparam int unsigned CntOverlong = 2;
-  localparam int unsigned CntMissing = 3;
-  localparam int unsigned CntFraming = 4;
-  localparam int unsigned CntDiscarded = 5;
-  localparam int unsigned CntAccepted = 6;
-  localparam int unsigned CntOutside = 7;
-  localparam int unsigned CntOverflow = 8;
-
-  localparam int unsigned NumEventCounters = 15;
-  localparam int unsigned CntEvents = 0;
-  localparam int unsigned CntFrames = 1;
-  localparam int unsigned CntFramesDropped = 2;
-  localparam int unsigned CntLockLost = 3;
-  localparam int unsigned CntVertexMissing = 4;
-  localparam int unsigned CntApbErrors = 5;
-  localparam int unsigned CntCandBuilt = 6;
-  localparam int unsigned CntCandSuppressed = 7;
-  localparam int unsigned CntCandTruncated = 8;
-  localparam int unsigned CntCandEmitted = 9;
-  localparam int unsigned CntPupFrames = 10;
-  localparam int unsigned CntPupFramesDropped = 11;
-  localparam int unsigned CntPupCandEmitted = 12;
-  localparam int unsigned CntPupCandTruncated = 13;
-  localparam int unsigned CntPupCandSuppressed = 14;
-
-  localparam logic [5:0] WordHaloFirst = 6'h10;  // 0x340
-  localparam int unsigned NumHaloCounters = 8;
-  localparam int unsigned HaloIncW = HaloStoredW;
-  localparam int unsigned CntMinusFlagged = 0;  // the plus side follows at + SideStride
-  localparam int unsigned CntMinusStored = 1;
-  localparam int unsigned CntMinusDiscarded = 2;
-  localparam int unsigned SideStride = 3;
-  localparam int unsigned CntHaloSent = 6;
-  localparam int unsigned CntHaloLate = 7;
 
   function automatic logic [31:0] merge_bytes(logic [31:0] old_word, logic [31:0] data,
                                               logic [3:0] strobe);
@@ -144,10 +110,7 @@ module gpf_regs
   logic [5:0] pup_thr_offset;
   logic [2:0] thr_class;
   logic [2:0] pup_thr_class;
-  logic link_counter;
-  logic event_counter;
-  logic halo_counter;
-  logic [5:0] halo_offset;
+  logic counter_word;
   logic mapped;
   logic read_only;
   logic guarded;  // refused while COMMIT_BUSY
@@ -159,6 +122,7 @@ module gpf_regs
   logic counter_clear;
   logic commit_write;
   logic [31:0] read_data;
+  logic [31:0] counter_data;
   logic [31:0] merged;
 
   cfg_t cfg_d;
@@ -170,6 +134,9 @@ module gpf_regs
   halo_cfg_t halo_cfg_d;
   halo_cfg_t halo_cfg_q;
   halo_cfg_t halo_cfg_written;
+  jet_cfg_t jet_cfg_d;
+  jet_cfg_t jet_cfg_q;
+  jet_cfg_t jet_cfg_written;
 
   logic pending_d;
   logic pending_q;
@@ -181,23 +148,9 @@ module gpf_regs
   logic [InFlightW-1:0] in_flight_d;
   logic [InFlightW-1:0] in_flight_q;
 
-  logic [NumLinks-1:0][NumLinkCounters-1:0] link_inc;
-  logic [NumLinks-1:0][NumLinkCounters-1:0][CounterW-1:0] link_count;
-  logic [NumEventCounters-1:0][CountW-1:0] event_inc;
-  logic [NumEventCounters-1:0][CounterW-1:0] event_count;
-  logic [NumHaloCounters-1:0][HaloIncW-1:0] halo_inc;
-  logic [NumHaloCounters-1:0][CounterW-1:0] halo_count;
-
   logic unused_apb;
-  logic unused_pup_cnt;
 
   assign unused_apb = ^{pprot_i, paddr_i[1:0]};
-  assign unused_pup_cnt = ^{
-    pup_event_cnt_i.events,
-    pup_event_cnt_i.lock_lost,
-    pup_event_cnt_i.vertex_missing,
-    pup_event_cnt_i.built
-  };
 
   // APB RESPONSE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -236,14 +189,8 @@ module gpf_regs
   assign pup_thr_word = (word >= WordPupThrHadron) && (32'(pup_thr_offset) < NumClasses);
   assign shadow = ((page == PageControl) && (word >= WordShadowFirst) && (word <= WordShadowLast))
                   || ((page == PageResolution) && (block == BlockHadRes || block == BlockEmRes));
-  assign link_counter = (page == PageLink) && (32'(entry) < NumLinkCounters);
-  assign event_counter = (page == PageEvent) && (32'(word) < NumEventCounters);
-  assign halo_offset = word - WordHaloFirst;
-  assign halo_counter = (page == PageEvent) && (word >= WordHaloFirst)
-                        && (32'(halo_offset) < NumHaloCounters);
-  assign mapped = control_word | shadow | link_counter | event_counter | halo_counter;
-  assign read_only = (control_word && !ctrl_select && !commit_select) | link_counter | event_counter
-                     | halo_counter;
+  assign mapped = control_word | shadow | counter_word;
+  assign read_only = (control_word && !ctrl_select && !commit_select) | counter_word;
   assign guarded = shadow | commit_select;
 
   // READ
@@ -272,6 +219,9 @@ module gpf_regs
           WordPuppiR2: read_data = {cfg_q.r0_sq, cfg_q.rmin_sq};
           WordHaloCtrl: read_data = {29'd0, halo_cfg_q};
           WordPupSuppress: read_data = {7'd0, pup_cfg_q.weight_threshold, 16'd0};
+          WordJetSeed: read_data = {18'd0, jet_cfg_q.seed_threshold};
+          WordJetCone: read_data = {16'd0, jet_cfg_q.cone_dr2};
+          WordJetHt: read_data = {5'd0, jet_cfg_q.ht_eta, jet_cfg_q.ht_threshold};
           default: begin
             if (thr_word) read_data = {18'd0, cfg_q.pt_threshold[thr_class]};
             else if (pup_thr_word) read_data = {18'd0, pup_cfg_q.pt_threshold[pup_thr_class]};
@@ -284,13 +234,7 @@ module gpf_regs
         if (block == BlockHadRes) read_data = {16'd0, cfg_q.had_res[entry]};
         else if (block == BlockEmRes) read_data = {16'd0, cfg_q.em_res[entry]};
       end
-      PageLink: begin
-        if (link_counter) read_data = link_count[block][entry];
-      end
-      PageEvent: begin
-        if (event_counter) read_data = event_count[word];
-        else if (halo_counter) read_data = halo_count[halo_offset[2:0]];
-      end
+      PageLink, PageEvent: read_data = counter_data;
       default: begin
       end
     endcase
@@ -304,6 +248,7 @@ module gpf_regs
     cfg_written = cfg_q;
     pup_cfg_written = pup_cfg_q;
     halo_cfg_written = halo_cfg_q;
+    jet_cfg_written = jet_cfg_q;
     if (page == PageResolution) begin
       if (block == BlockHadRes) cfg_written.had_res[entry] = merged[15:0];
       else cfg_written.em_res[entry] = merged[15:0];
@@ -352,6 +297,12 @@ module gpf_regs
         end
         WordHaloCtrl: halo_cfg_written = merged[2:0];
         WordPupSuppress: pup_cfg_written.weight_threshold = merged[24:16];
+        WordJetSeed: jet_cfg_written.seed_threshold = merged[13:0];
+        WordJetCone: jet_cfg_written.cone_dr2 = merged[15:0];
+        WordJetHt: begin
+          jet_cfg_written.ht_threshold = merged[15:0];
+          jet_cfg_written.ht_eta = merged[26:16];
+        end
         default: begin
           if (thr_word) cfg_written.pt_threshold[thr_class] = merged[13:0];
           else if (pup_thr_word) pup_cfg_written.pt_threshold[pup_thr_class] = merged[13:0];
@@ -366,22 +317,26 @@ module gpf_regs
   assign cfg_d = (write_ok && shadow) ? cfg_written : cfg_q;
   assign pup_cfg_d = (write_ok && shadow) ? pup_cfg_written : pup_cfg_q;
   assign halo_cfg_d = (write_ok && shadow) ? halo_cfg_written : halo_cfg_q;
+  assign jet_cfg_d = (write_ok && shadow) ? jet_cfg_written : jet_cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= cfg_default();
       pup_cfg_q <= pup_cfg_default();
       halo_cfg_q <= halo_cfg_default();
+      jet_cfg_q <= jet_cfg_default();
     end else begin
       cfg_q <= cfg_d;
       pup_cfg_q <= pup_cfg_d;
       halo_cfg_q <= halo_cfg_d;
+      jet_cfg_q <= jet_cfg_d;
     end
   end
 
   assign cfg_o = cfg_q;
   assign pup_cfg_o = pup_cfg_q;
   assign halo_cfg_o = halo_cfg_q;
+  assign jet_cfg_o = jet_cfg_q;
 
   // COMMIT TOKEN
   // An event that starts in the decision cycle is counted as in flight, so
@@ -436,85 +391,22 @@ module gpf_regs
   assign commit_now_o = commit_now_q;
 
   // COUNTERS
-  for (genvar n = 0; n < NumLinks; n++) begin : gen_link
-    assign link_inc[n][CntBxMismatch] = rx_cnt_i[n].bx_mismatch;
-    assign link_inc[n][CntTruncated] = rx_cnt_i[n].truncated;
-    assign link_inc[n][CntOverlong] = rx_cnt_i[n].overlong;
-    assign link_inc[n][CntMissing] = rx_cnt_i[n].missing;
-    assign link_inc[n][CntFraming] = rx_cnt_i[n].framing;
-    assign link_inc[n][CntDiscarded] = rx_cnt_i[n].discarded;
-    assign link_inc[n][CntAccepted] = region_cnt_i[n].accepted;
-    assign link_inc[n][CntOutside] = region_cnt_i[n].outside;
-    assign link_inc[n][CntOverflow] = rx_cnt_i[n].overflow;
-
-    for (genvar c = 0; c < NumLinkCounters; c++) begin : gen_counter
-      gpf_counter #(
-          .Width(CounterW),
-          .IncW (1)
-      ) u_counter (
-          .clk_i,
-          .rst_ni,
-          .clear_i(counter_clear),
-          .inc_i  (link_inc[n][c]),
-          .count_o(link_count[n][c])
-      );
-    end
-  end
-
-  assign event_inc[CntEvents] = CountW'(event_cnt_i.events);
-  assign event_inc[CntFrames] = CountW'(event_cnt_i.frame_written);
-  assign event_inc[CntFramesDropped] = CountW'(event_cnt_i.frame_dropped);
-  assign event_inc[CntLockLost] = CountW'(event_cnt_i.lock_lost);
-  assign event_inc[CntVertexMissing] = CountW'(event_cnt_i.vertex_missing);
-  assign event_inc[CntApbErrors] = CountW'(access & error);
-  assign event_inc[CntCandBuilt] = event_cnt_i.built;
-  assign event_inc[CntCandSuppressed] = event_cnt_i.suppressed;
-  assign event_inc[CntCandTruncated] = event_cnt_i.truncated;
-  assign event_inc[CntCandEmitted] = event_cnt_i.emitted;
-  assign event_inc[CntPupFrames] = CountW'(pup_event_cnt_i.frame_written);
-  assign event_inc[CntPupFramesDropped] = CountW'(pup_event_cnt_i.frame_dropped);
-  assign event_inc[CntPupCandEmitted] = pup_event_cnt_i.emitted;
-  assign event_inc[CntPupCandTruncated] = pup_event_cnt_i.truncated;
-  assign event_inc[CntPupCandSuppressed] = pup_event_cnt_i.suppressed;
-
-  for (genvar c = 0; c < NumEventCounters; c++) begin : gen_event
-    gpf_counter #(
-        .Width(CounterW),
-        .IncW (CountW)
-    ) u_counter (
-        .clk_i,
-        .rst_ni,
-        .clear_i(counter_clear),
-        .inc_i  (event_inc[c]),
-        .count_o(event_count[c])
-    );
-  end
-
-  // A side's discarded objects are the receive unit's and those the stores lost.
-  for (genvar side = 0; side < NumSides; side++) begin : gen_side
-    localparam int unsigned Base = side * SideStride;
-
-    assign halo_inc[Base+CntMinusFlagged] = HaloIncW'(halo_rx_cnt_i[side].flagged);
-    assign halo_inc[Base+CntMinusStored] = HaloIncW'(halo_cnt_i.stored[side]);
-    assign halo_inc[Base+CntMinusDiscarded] = HaloIncW'(halo_rx_cnt_i[side].discarded)
-                                              + HaloIncW'(halo_cnt_i.lost[side]);
-  end
-
-  assign halo_inc[CntHaloSent] = HaloIncW'(halo_cnt_i.sent);
-  assign halo_inc[CntHaloLate] = HaloIncW'(halo_cnt_i.late);
-
-  for (genvar c = 0; c < NumHaloCounters; c++) begin : gen_halo
-    gpf_counter #(
-        .Width(CounterW),
-        .IncW (HaloIncW)
-    ) u_counter (
-        .clk_i,
-        .rst_ni,
-        .clear_i(counter_clear),
-        .inc_i  (halo_inc[c]),
-        .count_o(halo_count[c])
-    );
-  end
+  gpf_regs_counters u_counters (
+      .clk_i,
+      .rst_ni,
+      .paddr_i,
+      .clear_i    (counter_clear),
+      .apb_error_i(pslverr_o),
+      .rx_cnt_i,
+      .region_cnt_i,
+      .event_cnt_i,
+      .pup_event_cnt_i,
+      .halo_rx_cnt_i,
+      .halo_cnt_i,
+      .jet_cnt_i,
+      .hit_o      (counter_word),
+      .rdata_o    (counter_data)
+  );
 
   // ASSERTIONS
   `GPF_ASSERT(ApbEnableNeedsSelect, !penable_i || psel_i)
@@ -535,6 +427,8 @@ module gpf_regs
   `GPF_ASSERT(PupShadowOnlyByWrite, $past(write_ok && shadow) || pup_cfg_q == $past(pup_cfg_q))
   `GPF_ASSERT(HaloShadowHeldWhileBusy, !$past(busy_q) || halo_cfg_q == $past(halo_cfg_q))
   `GPF_ASSERT(HaloShadowOnlyByWrite, $past(write_ok && shadow) || halo_cfg_q == $past(halo_cfg_q))
+  `GPF_ASSERT(JetShadowHeldWhileBusy, !$past(busy_q) || jet_cfg_q == $past(jet_cfg_q))
+  `GPF_ASSERT(JetShadowOnlyByWrite, $past(write_ok && shadow) || jet_cfg_q == $past(jet_cfg_q))
   `GPF_ASSERT(PendingImpliesBusy, !pending_q || busy_q)
   `GPF_ASSERT(CommitSetsBusy, !$past(commit_write) || (pending_q && busy_q))
   `GPF_ASSERT(PendingHeld, !$past(pending_q) || pending_q || $past(commit_take_i) || commit_now_o)

@@ -13,6 +13,7 @@ module gpf_regs_checks
     input logic             pready_o,
     input cfg_t             cfg_o,
     input halo_cfg_t        halo_cfg_o,
+    input jet_cfg_t         jet_cfg_o,
     input logic             commit_take_i,
     input logic             commit_now_o,
     input logic             evt_start_i,
@@ -26,15 +27,18 @@ module gpf_regs_checks
   localparam int unsigned InFlightW = 4;
   localparam logic [1:0] AgeSettled = 2'd2;
 
-  // Both shadows that the units load with the token
+  // Shadows that the units load with the token
   typedef struct packed {
     cfg_t      main;
     halo_cfg_t halo;
+    jet_cfg_t  jet;
   } settings_t;
+
+  localparam settings_t SettingsDefault = {cfg_default(), halo_cfg_default(), jet_cfg_default()};
 
   settings_t shadow;
 
-  assign shadow = {cfg_o, halo_cfg_o};
+  assign shadow = {cfg_o, halo_cfg_o, jet_cfg_o};
 
   logic unused_bits;
 
@@ -79,8 +83,8 @@ module gpf_regs_checks
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      committed_q <= {cfg_default(), halo_cfg_default()};
-      previous_q  <= {cfg_default(), halo_cfg_default()};
+      committed_q <= SettingsDefault;
+      previous_q  <= SettingsDefault;
       age_q       <= AgeSettled;
     end else if (commit_write) begin
       committed_q <= shadow;
@@ -107,7 +111,7 @@ module gpf_regs_checks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       token_q  <= 1'b0;
-      active_q <= {cfg_default(), halo_cfg_default()};
+      active_q <= SettingsDefault;
     end else begin
       token_q <= commit_take_i || (token_q && !evt_start_i);
       if (commit_now_o || token_start) active_q <= shadow;

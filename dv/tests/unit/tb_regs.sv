@@ -30,7 +30,9 @@ module tb_regs
     input  event_cnt_t                  pup_event_cnt_i,
     output halo_cfg_t                   halo_cfg_o,
     input  halo_rx_cnt_t [NumSides-1:0] halo_rx_cnt_i,
-    input  halo_cnt_t                   halo_cnt_i
+    input  halo_cnt_t                   halo_cnt_i,
+    output jet_cfg_t                    jet_cfg_o,
+    input  jet_cnt_t                    jet_cnt_i
 );
 
   // With random initial state the first evaluation can show a clock edge
@@ -71,7 +73,9 @@ module tb_regs
       .pup_event_cnt_i,
       .halo_cfg_o,
       .halo_rx_cnt_i,
-      .halo_cnt_i
+      .halo_cnt_i,
+      .jet_cfg_o,
+      .jet_cnt_i
   );
 
 endmodule

@@ -92,12 +92,19 @@ HALO_COUNTERS = [
     "HALO_SENT",
     "HALO_LATE",
 ]
+JET_COUNTERS = [
+    "JET_FRAMES",
+    "JET_FRAMES_DROPPED",
+    "JET_JETS",
+    "JET_UNCLUSTERED",
+    "JET_LOST_SEEDS",
+]
 
 
 def build_register_map():
     regs = [
         Register(0x000, "ID", "RO", (Field("id", 0, 32, 0x47504643),)),
-        Register(0x004, "VERSION", "RO", (Field("version", 0, 32, 0x00010200),)),
+        Register(0x004, "VERSION", "RO", (Field("version", 0, 32, 0x00010300),)),
         Register(0x008, "CTRL", "RW", (Field("cnt_clear", 0, 1, 0),)),
         Register(0x00C, "COMMIT", "RW", (Field("commit", 0, 1, 0),)),
         Register(
@@ -145,6 +152,11 @@ def build_register_map():
     regs.append(Register(0x0B0, "PUP_SUPPRESS", "S", (Field("pup_weight_threshold", 16, 9, 16),)))
     for k, name in enumerate(["HADRON", "ELECTRON", "MUON", "NEUTRAL", "PHOTON"]):
         regs.append(Register(0x0B4 + 4 * k, f"PUP_THR_{name}", "S", (Field("threshold", 0, 14, 4),)))
+    regs.append(Register(0x0C8, "JET_SEED", "S", (Field("seed_threshold", 0, 14, 20),)))
+    regs.append(Register(0x0CC, "JET_CONE", "S", (Field("cone_dr2", 0, 16, 8404),)))
+    regs.append(
+        Register(0x0D0, "JET_HT", "S", (Field("ht_threshold", 0, 16, 120), Field("ht_eta", 16, 11, 550)))
+    )
     for i in range(16):
         regs.append(Register(0x100 + 4 * i, f"HAD_RES[{i}]", "S", (Field("value", 0, 16, 16 + 8 * i),), ("HAD_RES", i)))
         regs.append(Register(0x140 + 4 * i, f"EM_RES[{i}]", "S", (Field("value", 0, 16, 8 + 4 * i),), ("EM_RES", i)))
@@ -155,6 +167,8 @@ def build_register_map():
         regs.append(Register(0x300 + 4 * k, name, "RO", (Field("count", 0, 32, 0),)))
     for k, name in enumerate(HALO_COUNTERS):
         regs.append(Register(0x340 + 4 * k, name, "RO", (Field("count", 0, 32, 0),)))
+    for k, name in enumerate(JET_COUNTERS):
+        regs.append(Register(0x360 + 4 * k, name, "RO", (Field("count", 0, 32, 0),)))
     return regs
 
 
@@ -162,7 +176,9 @@ REGISTERS = build_register_map()
 REG = {r.name: r for r in REGISTERS}
 REG_AT = {r.offset: r for r in REGISTERS}
 SHADOW_REGS = [r for r in REGISTERS if r.access == "S"]
-COUNTER_REGS = [r for r in REGISTERS if r.name in EVENT_COUNTERS + HALO_COUNTERS or r.name.startswith("LINK")]
+COUNTER_REGS = [
+    r for r in REGISTERS if r.name in EVENT_COUNTERS + HALO_COUNTERS + JET_COUNTERS or r.name.startswith("LINK")
+]
 UNMAPPED = [a for a in range(0, 0x1000, 4) if a not in REG_AT]
 
 STATUS_LOCKED = 1 << 0
@@ -223,6 +239,14 @@ HALO_CFG_LAYOUT = [
     ("HALO_CTRL", "rx_plus_enable"),
     ("HALO_CTRL", "rx_minus_enable"),
     ("HALO_CTRL", "send_enable"),
+]
+
+# jet_cfg_o fields in declaration order of jet_cfg_t, most significant first
+JET_CFG_LAYOUT = [
+    ("JET_SEED", "seed_threshold"),
+    ("JET_CONE", "cone_dr2"),
+    ("JET_HT", "ht_threshold"),
+    ("JET_HT", "ht_eta"),
 ]
 
 
@@ -322,6 +346,35 @@ HALO_RX_WIDTH = sum(width for _, width in HALO_RX_LAYOUT)
 HALO_LAYOUT = [("sent", 3), ("late", 3), ("stored_plus", 7), ("stored_minus", 7), ("lost_plus", 4), ("lost_minus", 4)]
 
 
+# jet_cnt_t, most significant first, and the counter each field feeds
+JET_CNT_LAYOUT = [("frame_written", 1), ("frame_dropped", 1), ("jets", 5), ("unclustered", 7), ("lost_seeds", 7)]
+JET_SOURCE = {
+    "JET_FRAMES": "frame_written",
+    "JET_FRAMES_DROPPED": "frame_dropped",
+    "JET_JETS": "jets",
+    "JET_UNCLUSTERED": "unclustered",
+    "JET_LOST_SEEDS": "lost_seeds",
+}
+
+
+def pack_jet(**fields):
+    return pack_fields(JET_CNT_LAYOUT, **fields)
+
+
+def jet_amounts(jet_bits):
+    jet = unpack_fields(jet_bits, JET_CNT_LAYOUT)
+    return {REG[name].offset: jet[source] for name, source in JET_SOURCE.items()}
+
+
+def random_jet(rng, density):
+    """A jet decision, written or dropped, with counts up to their port widths."""
+    if rng.random() >= density:
+        return 0
+    outcome = rng.choice(["frame_written", "frame_dropped"])
+    fields = {name: rng.randrange(1 << width) for name, width in JET_CNT_LAYOUT[2:]}
+    return pack_jet(**{outcome: 1}, **fields)
+
+
 def halo_amounts(halo_rx_bits, halo_bits):
     """Increments of the halo counters, by the rules of the register map."""
     halo = unpack_fields(halo_bits, HALO_LAYOUT)
@@ -346,7 +399,7 @@ def random_halo(rng, density):
     return rx, pack_fields(HALO_LAYOUT, **fields)
 
 
-def unpack_increments(rx_bits, region_bits, event_bits, pup_event_bits, halo_rx_bits=0, halo_bits=0):
+def unpack_increments(rx_bits, region_bits, event_bits, pup_event_bits, halo_rx_bits=0, halo_bits=0, jet_bits=0):
     """Return the increment of every counter offset for one cycle."""
     amounts = {}
     for n in range(NUM_LINKS):
@@ -363,6 +416,7 @@ def unpack_increments(rx_bits, region_bits, event_bits, pup_event_bits, halo_rx_
         amounts[REG[name].offset] = pup_event[source]
     amounts[REG["APB_ERRORS"].offset] = 0
     amounts.update(halo_amounts(halo_rx_bits, halo_bits))
+    amounts.update(jet_amounts(jet_bits))
     return amounts
 
 
@@ -434,9 +488,12 @@ class RegisterModel:
     def halo_cfg_bits(self):
         return settings_bits(HALO_CFG_LAYOUT, self.shadow)
 
+    def jet_cfg_bits(self):
+        return settings_bits(JET_CFG_LAYOUT, self.shadow)
+
     def step(self, s, stats):
         """Advance over the rising edge that ends the sampled cycle s."""
-        amounts = unpack_increments(s.rx, s.region, s.event, s.pup_event, s.halo_rx, s.halo)
+        amounts = unpack_increments(s.rx, s.region, s.event, s.pup_event, s.halo_rx, s.halo, s.jet)
         clear = False
         commit = False
         if s.psel and s.penable and self.ready:
@@ -479,6 +536,7 @@ class RegisterModel:
             main = any(amounts[REG[name].offset] for name in MAIN_FRAME_COUNTERS)
             pup = any(amounts[REG[name].offset] for name in PUP_EVENT_SOURCE)
             stats["clear_meets_both_lanes"] += int(main and pup)
+            stats["clear_meets_jet"] += int(any(amounts[REG[name].offset] for name in JET_COUNTERS))
         stats["saturated"] += sum(1 for c in self.counters.values() if c == COUNTER_MAX)
         self.ready = True
 
@@ -509,6 +567,7 @@ class Sample:
     pup_event: int
     halo_rx: int
     halo: int
+    jet: int
 
 
 class Scoreboard:
@@ -521,12 +580,15 @@ class Scoreboard:
         self.default_cfg = RegisterModel().cfg_bits()
         self.default_pup_cfg = RegisterModel().pup_cfg_bits()
         self.default_halo_cfg = RegisterModel().halo_cfg_bits()
+        self.default_jet_cfg = RegisterModel().jet_cfg_bits()
         assert len(dut.halo_cfg_o) == len(HALO_CFG_LAYOUT), "halo_cfg_t width"
         assert len(dut.halo_cnt_i) == sum(width for _, width in HALO_LAYOUT), "halo_cnt_t width"
         assert len(dut.halo_rx_cnt_i) == 2 * HALO_RX_WIDTH, "halo_rx_cnt_t width"
         assert len(dut.cfg_o) == sum(field_of(r, f).width for r, f in CFG_LAYOUT), "cfg_t width"
         assert len(dut.pup_cfg_o) == sum(field_of(r, f).width for r, f in PUP_CFG_LAYOUT), "pup_cfg_t width"
         assert len(dut.pup_event_cnt_i) == sum(width for _, width in EVENT_LAYOUT), "event_cnt_t width"
+        assert len(dut.jet_cfg_o) == sum(field_of(r, f).width for r, f in JET_CFG_LAYOUT), "jet_cfg_t width"
+        assert len(dut.jet_cnt_i) == sum(width for _, width in JET_CNT_LAYOUT), "jet_cnt_t width"
 
     def sample(self):
         d = self.dut
@@ -549,6 +611,7 @@ class Scoreboard:
             pup_event=value_of(d.pup_event_cnt_i),
             halo_rx=value_of(d.halo_rx_cnt_i),
             halo=value_of(d.halo_cnt_i),
+            jet=value_of(d.jet_cnt_i),
         )
 
     def expect(self, what, actual, expected):
@@ -569,6 +632,7 @@ class Scoreboard:
                 self.expect("cfg_o in reset", value_of(d.cfg_o), self.default_cfg)
                 self.expect("pup_cfg_o in reset", value_of(d.pup_cfg_o), self.default_pup_cfg)
                 self.expect("halo_cfg_o in reset", value_of(d.halo_cfg_o), self.default_halo_cfg)
+                self.expect("jet_cfg_o in reset", value_of(d.jet_cfg_o), self.default_jet_cfg)
                 continue
 
             self.expect("pready_o", value_of(d.pready_o), int(m.ready))
@@ -577,6 +641,7 @@ class Scoreboard:
             self.expect("cfg_o", value_of(d.cfg_o), m.cfg_bits())
             self.expect("pup_cfg_o", value_of(d.pup_cfg_o), m.pup_cfg_bits())
             self.expect("halo_cfg_o", value_of(d.halo_cfg_o), m.halo_cfg_bits())
+            self.expect("jet_cfg_o", value_of(d.jet_cfg_o), m.jet_cfg_bits())
             self.stats["commit_now"] += int(m.commit_now)
 
             s = self.sample()
@@ -609,6 +674,7 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(0x6F1)
         self.halo_rng = random.Random(0x4A1)  # apart, so the other draws keep their sequence
+        self.jet_rng = random.Random(0x1E7)
         dut.rst_ni.value = 0
         for name in (
             "commit_take_i",
@@ -623,6 +689,7 @@ class Bench:
             "pup_event_cnt_i",
             "halo_rx_cnt_i",
             "halo_cnt_i",
+            "jet_cnt_i",
         ):
             getattr(dut, name).value = 0
         bus = ApbBus(
@@ -736,6 +803,7 @@ async def drive_increments(bench, density, stop):
         dut.event_cnt_i.value = event
         dut.pup_event_cnt_i.value = pup_event
         dut.halo_rx_cnt_i.value, dut.halo_cnt_i.value = random_halo(bench.halo_rng, density)
+        dut.jet_cnt_i.value = random_jet(bench.jet_rng, density)
         if bench.rng.random() < 0.05:
             dut.locked_i.value = bench.rng.getrandbits(1)
             dut.expected_bx_i.value = bench.rng.randrange(3564)
@@ -745,6 +813,7 @@ async def drive_increments(bench, density, stop):
     dut.pup_event_cnt_i.value = 0
     dut.halo_rx_cnt_i.value = 0
     dut.halo_cnt_i.value = 0
+    dut.jet_cnt_i.value = 0
 
 
 async def saturate(bench, names, counters, margin, reads, address):
@@ -776,7 +845,7 @@ async def reset_values(dut):
         value = await bench.read(reg.offset)
         assert value == reg.reset, f"{reg.name} reset value 0x{value:08x}, expected 0x{reg.reset:08x}"
     assert await bench.read("ID") == 0x47504643
-    assert await bench.read("VERSION") == 0x00010200
+    assert await bench.read("VERSION") == 0x00010300
     await bench.finish(reads=len(REGISTERS) + 2)
 
 
@@ -969,7 +1038,7 @@ async def counters(dut):
     for reg in COUNTER_REGS:
         value = await bench.read(reg.offset)
         assert value == bench.model.counters[reg.offset], reg.name
-    await bench.finish(clears=50, clear_collisions=500, clear_meets_both_lanes=20, reads=1_500)
+    await bench.finish(clears=50, clear_collisions=500, clear_meets_both_lanes=20, clear_meets_jet=10, reads=1_500)
 
 
 @cocotb.test()
@@ -1032,8 +1101,8 @@ async def pup_settings_commit(dut):
     await bench.finish(commit_now=1, errors=errors)
 
 
-async def ctrl_clear_with(bench, event, pup_event):
-    """CTRL.CNT_CLEAR written by hand, with both framers reporting in its access phase."""
+async def ctrl_clear_with(bench, event, pup_event, jet=0):
+    """CTRL.CNT_CLEAR written by hand, with the framers reporting in its access phase."""
     dut = bench.dut
     await RisingEdge(dut.clk_i)
     dut.psel_i.value = 1
@@ -1046,12 +1115,14 @@ async def ctrl_clear_with(bench, event, pup_event):
     dut.penable_i.value = 1
     dut.event_cnt_i.value = event
     dut.pup_event_cnt_i.value = pup_event
+    dut.jet_cnt_i.value = jet
     await RisingEdge(dut.clk_i)
     dut.psel_i.value = 0
     dut.penable_i.value = 0
     dut.pwrite_i.value = 0
     dut.event_cnt_i.value = 0
     dut.pup_event_cnt_i.value = 0
+    dut.jet_cnt_i.value = 0
 
 
 @cocotb.test()
@@ -1097,7 +1168,7 @@ async def event_counters_saturate(dut):
     await saturate(
         bench,
         EVENT_COUNTERS,
-        dut.u_regs.gen_event,
+        dut.u_regs.u_counters.gen_event,
         lambda name: 2 if name == "APB_ERRORS" else rng.randrange(1, 200),
         500,
         lambda: rng.choice(UNMAPPED) if rng.random() < 0.02 else rng.choice(EVENT_COUNTERS),
@@ -1180,12 +1251,142 @@ async def halo_counters(dut):
     await saturate(
         bench,
         HALO_COUNTERS,
-        dut.u_regs.gen_halo,
+        dut.u_regs.u_counters.gen_halo,
         lambda name: rng.randrange(1, 200),
         300,
         lambda: rng.choice(HALO_COUNTERS),
     )
     await bench.finish(saturated_increments=300, clears=1)
+
+
+@cocotb.test()
+async def jet_settings(dut):
+    """JET_SEED, JET_CONE and JET_HT: reset values, strobes, refusal while busy and the commit."""
+    bench = Bench(dut, 4_000)
+    await bench.start()
+    errors = 0
+
+    # Reset values of the register map, on the bus and on jet_cfg_o
+    assert await bench.read("JET_SEED") == 20
+    assert await bench.read("JET_CONE") == 8404
+    assert await bench.read("JET_HT") == 550 << 16 | 120
+    assert value_of(dut.jet_cfg_o) == (20 << 43) | (8404 << 27) | (120 << 11) | 550, "jet_cfg_o after reset"
+
+    # Bits not listed read zero
+    await bench.write("JET_SEED", 0xFFFF_FFFF)
+    assert await bench.read("JET_SEED") == 0x0000_3FFF
+    await bench.write("JET_CONE", 0xFFFF_FFFF)
+    assert await bench.read("JET_CONE") == 0x0000_FFFF
+    await bench.write("JET_HT", 0xFFFF_FFFF)
+    assert await bench.read("JET_HT") == 0x07FF_FFFF
+
+    # Byte strobes, one byte at a time
+    await bench.write("JET_HT", 0x0000_0000)
+    await bench.write("JET_HT", 0x1234_5678, strobe=0x1)
+    assert await bench.read("JET_HT") == 0x0000_0078
+    await bench.write("JET_HT", 0x1234_5678, strobe=0x4)
+    assert await bench.read("JET_HT") == 0x0034_0078
+    await bench.write("JET_HT", 0xFFFF_FFFF, strobe=0x8)
+    assert await bench.read("JET_HT") == 0x0734_0078
+    await bench.write("JET_SEED", 0xABCD_9876, strobe=0x2)
+    assert await bench.read("JET_SEED") == 0x0000_18FF
+    await bench.write("JET_CONE", 0x0000_0000, strobe=0x0)
+    assert await bench.read("JET_CONE") == 0x0000_FFFF
+
+    # New settings, then a commit with an event in flight
+    await bench.write("JET_SEED", 40)
+    await bench.write("JET_CONE", 2101)
+    await bench.write("JET_HT", 688 << 16 | 200)
+    committed = (40 << 43) | (2101 << 27) | (200 << 11) | 688
+    await bench.pulse(evt_start_i=1)
+    await bench.write("COMMIT", 1)
+
+    # Refused while busy, counted, and the shadow keeps the committed content
+    for name in ("JET_SEED", "JET_CONE", "JET_HT"):
+        await bench.write(name, 0x0000_0001, error=True)
+        errors += 1
+    assert await bench.read("JET_SEED") == 40
+    assert await bench.read("JET_CONE") == 2101
+    assert await bench.read("JET_HT") == 688 << 16 | 200
+    await bench.take_token(jet_cfg_o=committed)
+    await bench.pulse(frame_done_i=1)
+    await bench.write("JET_HT", 0x0000_0001, strobe=0x1, error=True)
+    errors += 1
+    await bench.pulse(frame_done_i=1, frame_commit_i=1)
+    assert await bench.read("STATUS") == 0
+    assert value_of(dut.jet_cfg_o) == committed, "jet_cfg_o after the token's frame"
+
+    # Accepted again, then an immediate commit
+    await bench.write("JET_CONE", 525)
+    await bench.commit_now()
+    assert value_of(dut.jet_cfg_o) == (40 << 43) | (525 << 27) | (200 << 11) | 688, "jet_cfg_o at commit_now_o"
+    assert await bench.read("APB_ERRORS") == errors
+    await bench.finish(commit_now=1, errors=errors)
+
+
+@cocotb.test()
+async def jet_counters(dut):
+    """Each jet counter's increment, a clear in the cycle of a decision, then saturation."""
+    bench = Bench(dut, 8_000)
+    await bench.start()
+    rng = bench.rng
+
+    # Three written frames and two dropped ones, at their largest counts
+    for _ in range(3):
+        await bench.pulse(jet_cnt_i=pack_jet(frame_written=1, jets=16, unclustered=46, lost_seeds=30))
+    for _ in range(2):
+        await bench.pulse(jet_cnt_i=pack_jet(frame_dropped=1, jets=5, unclustered=127, lost_seeds=127))
+    assert await bench.read("JET_FRAMES") == 3
+    assert await bench.read("JET_FRAMES_DROPPED") == 2
+    assert await bench.read("JET_JETS") == 3 * 16 + 2 * 5
+    assert await bench.read("JET_UNCLUSTERED") == 3 * 46 + 2 * 127
+    assert await bench.read("JET_LOST_SEEDS") == 3 * 30 + 2 * 127
+
+    # No other counter moves with the jet lane
+    for reg in COUNTER_REGS:
+        if reg.name not in JET_COUNTERS:
+            assert await bench.read(reg.offset) == 0, reg.name
+
+    # A clear in the cycle of a decision keeps that decision's increments
+    await ctrl_clear_with(bench, 0, 0, pack_jet(frame_dropped=1, jets=7, unclustered=11, lost_seeds=2))
+    assert await bench.read("JET_FRAMES") == 0
+    assert await bench.read("JET_FRAMES_DROPPED") == 1
+    assert await bench.read("JET_JETS") == 7
+    assert await bench.read("JET_UNCLUSTERED") == 11
+    assert await bench.read("JET_LOST_SEEDS") == 2
+
+    # Every lane decides in the clear cycle
+    await ctrl_clear_with(
+        bench,
+        pack_event(frame_written=1, emitted=12),
+        pack_event(frame_dropped=1, suppressed=3),
+        pack_jet(frame_written=1, jets=4, unclustered=1),
+    )
+    assert await bench.read("FRAMES") == 1
+    assert await bench.read("CAND_EMITTED") == 12
+    assert await bench.read("PUP_FRAMES_DROPPED") == 1
+    assert await bench.read("JET_FRAMES") == 1
+    assert await bench.read("JET_FRAMES_DROPPED") == 0
+    assert await bench.read("JET_JETS") == 4
+    assert await bench.read("JET_UNCLUSTERED") == 1
+    assert await bench.read("JET_LOST_SEEDS") == 0
+
+    # Saturation
+    await saturate(
+        bench,
+        JET_COUNTERS,
+        dut.u_regs.u_counters.gen_jet,
+        lambda name: rng.randrange(1, 100),
+        300,
+        lambda: rng.choice(JET_COUNTERS),
+    )
+
+    # A clear from saturation keeps only its own cycle's increment
+    await ctrl_clear_with(bench, 0, 0, pack_jet(frame_written=1, lost_seeds=9))
+    assert await bench.read("JET_FRAMES") == 1
+    assert await bench.read("JET_LOST_SEEDS") == 9
+    assert await bench.read("JET_JETS") == 0
+    await bench.finish(saturated_increments=100, clears=3, clear_meets_jet=3)
 
 
 @cocotb.test()
@@ -1329,13 +1530,15 @@ REGS_TESTS = [
     "pup_settings_commit",
     "halo_settings_commit",
     "halo_counters",
+    "jet_settings",
+    "jet_counters",
     "clear_meets_both_lanes",
     "event_counters_saturate",
     "first_cycle_after_reset",
     "reset_during_traffic",
 ]
 UNIT = Path(__file__).resolve().parent
-RTL = ["rtl/gpf_pkg.sv", "rtl/gpf_counter.sv", "rtl/gpf_regs.sv"]
+RTL = ["rtl/gpf_pkg.sv", "rtl/gpf_counter.sv", "rtl/gpf_regs_counters.sv", "rtl/gpf_regs.sv"]
 
 
 def test_regs():
@@ -1383,7 +1586,7 @@ def header_checks():
     for n in range(NUM_LINKS):
         for name in LINK_COUNTERS:
             checks.append((f"GPF_REG_LINK({n}, GPF_LINK_{name})", REG[f"LINK{n}_{name}"].offset))
-    for name in EVENT_COUNTERS + HALO_COUNTERS:
+    for name in EVENT_COUNTERS + HALO_COUNTERS + JET_COUNTERS:
         checks.append((f"GPF_REG_{name}", REG[name].offset))
     checks.append(("GPF_COUNTER_MAX", COUNTER_MAX))
     return checks
