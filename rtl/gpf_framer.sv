@@ -8,6 +8,7 @@ module gpf_framer #(
     parameter int unsigned ReadLatency = 2,  // word_read_o to word_i
     parameter logic [7:0] HeaderTag = gpf_pkg::HeaderTag,
     parameter logic [7:0] TrailerTag = gpf_pkg::TrailerTag,
+    parameter bit TapEnable = 1'b0,
     // The header is written three cycles before it is on the lane: write,
     // buffer read and output register.
     parameter int unsigned DecisionDelay =
@@ -44,7 +45,10 @@ module gpf_framer #(
 
     output logic                frame_done_o,
     output logic                frame_commit_o,
-    output gpf_pkg::event_cnt_t cnt_o
+    output gpf_pkg::event_cnt_t cnt_o,
+
+    output gpf_pkg::frame_tap_t tap_o,
+    output gpf_pkg::tap_evt_t   tap_evt_o
 );
 
   import gpf_pkg::WordW;
@@ -58,6 +62,8 @@ module gpf_framer #(
   import gpf_pkg::NumSides;
   import gpf_pkg::SideMinus;
   import gpf_pkg::SidePlus;
+  import gpf_crc_pkg::crc_step64;
+  import gpf_crc_pkg::crc_step32;
 
   localparam int unsigned BufferWords = 2 * FrameWords;
   localparam int unsigned BufAddrW = $clog2(BufferWords);
@@ -70,55 +76,10 @@ module gpf_framer #(
   localparam int unsigned FlagDepth = 4;  // events from a flag report to their descriptor
   localparam int unsigned FlagIndexW = $clog2(FlagDepth);
   localparam int unsigned FlagCountW = $clog2(FlagDepth + 1);
-  localparam logic [CrcW-1:0] CrcPoly = 32'hEDB88320;
 
   `GPF_ASSERT_INIT(FrameFits, FrameWords == Slots + 2 && Slots >= 2)
   `GPF_ASSERT_INIT(DecisionDelayFits, DecisionDelay >= ReadLatency && ReadLatency >= 1)
   `GPF_ASSERT_INIT(CountFits, CountW <= 7)
-
-  // CRC-32 MATRICES
-  // The serial loop runs at elaboration only. Each row of a matrix holds the
-  // state and data bits that feed one bit of the next state.
-  function automatic logic [CrcW-1:0] crc_serial(logic [CrcW-1:0] crc, logic [WordW-1:0] data,
-                                                 int unsigned bits);
-    logic feedback;
-    for (int unsigned i = 0; i < bits; i++) begin
-      feedback = crc[0] ^ data[i];
-      crc = crc >> 1;
-      if (feedback) crc = crc ^ CrcPoly;
-    end
-    return crc;
-  endfunction
-
-  function automatic logic [CrcW-1:0][CrcW+WordW-1:0] crc_matrix(int unsigned bits);
-    logic [CrcW-1:0][CrcW+WordW-1:0] matrix;
-    logic [CrcW+WordW-1:0] unit;
-    logic [CrcW-1:0] column;
-    matrix = '0;
-    for (int unsigned k = 0; k < CrcW + bits; k++) begin
-      unit   = (CrcW + WordW)'(1) << k;
-      column = crc_serial(unit[CrcW-1:0], unit[CrcW+:WordW], bits);
-      for (int unsigned i = 0; i < CrcW; i++) matrix[i][k] = column[i];
-    end
-    return matrix;
-  endfunction
-
-  localparam logic [CrcW-1:0][CrcW+WordW-1:0] Crc64Matrix = crc_matrix(64);
-  localparam logic [CrcW-1:0][CrcW+WordW-1:0] Crc32Matrix = crc_matrix(32);
-
-  function automatic logic [CrcW-1:0] crc_step64(logic [CrcW-1:0] crc, logic [WordW-1:0] data);
-    logic [CrcW-1:0] next;
-    for (int unsigned i = 0; i < CrcW; i++) next[i] = ^(Crc64Matrix[i] &{data, crc});
-    return next;
-  endfunction
-
-  function automatic logic [CrcW-1:0] crc_step32(logic [CrcW-1:0] crc, logic [CrcW-1:0] data);
-    logic [CrcW-1:0] next;
-    for (int unsigned i = 0; i < CrcW; i++) begin
-      next[i] = ^(Crc32Matrix[i] &{(WordW)'(data), crc});
-    end
-    return next;
-  endfunction
 
   // DESCRIPTOR AND DRAIN CAPTURE
   evt_desc_t                  desc_q;
@@ -487,6 +448,45 @@ module gpf_framer #(
   assign frame_done_o   = done_q;
   assign frame_commit_o = commit_q;
   assign cnt_o          = cnt_q;
+
+  // SLOT TAP
+  // The event fields and the emitted count are taken at the decision, because
+  // the next drain and descriptor overwrite kept_q and desc_q before the last slot.
+  if (TapEnable) begin : gen_tap
+    gpf_pkg::frame_tap_t tap_q;
+    gpf_pkg::tap_evt_t   tap_evt_q;
+    logic                tap_valid;
+
+    assign tap_valid = slot_word && int'(word_q) <= int'(tap_evt_q.emitted);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tap_q     <= '0;
+        tap_evt_q <= '0;
+      end else begin
+        if (decide) begin
+          tap_evt_q.bx          <= desc_q.bx;
+          tap_evt_q.flags       <= desc_q.flags;
+          tap_evt_q.vtx_missing <= desc_q.vtx_missing;
+          tap_evt_q.halo        <= frame_flags_q;
+          tap_evt_q.commit      <= desc_q.commit;
+          tap_evt_q.written     <= write_ok;
+          tap_evt_q.emitted     <= gpf_pkg::CountW'(kept_q);
+        end
+        tap_q.active <= slot_word;
+        tap_q.first  <= slot_word && word_q == WordIndexW'(1);
+        tap_q.last   <= slot_word && word_q == WordIndexW'(Slots);
+        tap_q.valid  <= tap_valid;
+        tap_q.word   <= tap_valid ? word_i : '0;
+      end
+    end
+
+    assign tap_o     = tap_q;
+    assign tap_evt_o = tap_evt_q;
+  end else begin : gen_no_tap
+    assign tap_o     = '0;
+    assign tap_evt_o = '0;
+  end
 
   // CHECKS
 `ifndef SYNTHESIS
