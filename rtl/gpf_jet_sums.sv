@@ -1,0 +1,383 @@
+// Jet store, HT and missing HT of the jet lane, and frame words 1 to 18.
+`include "gpf_assert.svh"
+
+module gpf_jet_sums
+  import gpf_pkg::*;
+  import gpf_jet_trig_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  jet_t                     jet_i,
+    input  logic     [JetIndexW-1:0] jet_index_i,
+    input  logic                     jet_close_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  jet_cfg_t                 jet_cfg_i,      // HT fields only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  jet_evt_t                 evt_i,
+    input  logic                     evt_valid_i,
+    output logic                     frame_start_o,
+    output jet_evt_t                 frame_evt_o,
+    output logic     [    WordW-1:0] word_o,
+    output logic                     word_valid_o
+);
+
+  localparam int unsigned StoreDepth = 2 * NumJets;
+  localparam int unsigned StoreAddrW = $clog2(StoreDepth);
+  localparam int unsigned LimitW = EtaW + 1;
+  localparam int unsigned MagnitudeW = PhiW;
+  localparam int unsigned ProductW = JetPtW + QuarterW;
+  localparam int unsigned AccW = ProductW + JetIndexW;  // signed, 16 products
+  localparam logic [MagnitudeW-1:0] Quarter = MagnitudeW'(TrigQuarter);
+  localparam logic [MagnitudeW-1:0] Half = MagnitudeW'(2 * TrigQuarter);
+  localparam logic [JetIndexW-1:0] LastIndex = JetIndexW'(NumJets - 1);
+
+  // CLOSE STAGE
+  // The settings are valid only up to the last close, so the HT test is made
+  // on the close itself.
+  logic signed [LimitW-1:0] eta_wide;
+  logic signed [LimitW-1:0] eta_limit;
+  logic ht_in;
+  logic bank_q;  // bank of the event whose jets close
+  logic close_bank;
+
+  assign eta_wide = LimitW'($signed(jet_i.eta));
+  assign eta_limit = $signed(LimitW'(jet_cfg_i.ht_eta));
+  assign ht_in = jet_i.valid && jet_i.pt >= jet_cfg_i.ht_threshold &&
+      eta_wide <= eta_limit && eta_wide >= -eta_limit;
+  assign close_bank = (jet_index_i == '0) ? !bank_q : bank_q;
+
+  logic close_q;
+  logic close_first_q;
+  logic close_last_q;
+  logic close_bank_q;
+  logic [JetIndexW-1:0] close_index_q;
+  logic close_ht_q;
+  jet_t close_jet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_q <= 1'b0;
+      bank_q  <= 1'b0;
+    end else begin
+      close_q <= jet_close_i;
+      if (jet_close_i) bank_q <= close_bank;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (jet_close_i) begin
+      close_first_q <= jet_index_i == '0;
+      close_last_q  <= jet_index_i == LastIndex;
+      close_bank_q  <= close_bank;
+      close_index_q <= jet_index_i;
+      close_ht_q    <= ht_in;
+      close_jet_q   <= jet_i;
+    end
+  end
+
+  // JET STORE
+  // An empty PE is written as an idle word, so the frame reads the jets and
+  // the idle words after them alike.
+  jet_word_t store_word;
+  logic store_read;
+  logic [StoreAddrW-1:0] store_raddr;
+  logic [WordW-1:0] store_rdata;
+
+  always_comb begin
+    store_word = '0;
+    if (close_jet_q.valid) begin
+      store_word.ht        = close_ht_q;
+      store_word.saturated = close_jet_q.saturated;
+      store_word.count     = close_jet_q.count;
+      store_word.phi       = close_jet_q.phi;
+      store_word.eta       = close_jet_q.eta;
+      store_word.pt        = close_jet_q.pt;
+    end
+  end
+
+  gpf_ram_1r1w #(
+      .Depth(StoreDepth),
+      .Width(WordW)
+  ) u_store (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (close_q),
+      .waddr_i({close_bank_q, close_index_q}),
+      .wdata_i(store_word),
+      .re_i   (store_read),
+      .raddr_i(store_raddr),
+      .rdata_o(store_rdata)
+  );
+
+  // HT
+  logic [HtW-1:0] ht_sum;
+  logic [JetNumW-1:0] ht_count;
+  logic [HtW-1:0] ht_sum_q;
+  logic [JetNumW-1:0] ht_count_q;
+  logic [HtW-1:0] ht_q;
+  logic [JetNumW-1:0] ht_jets_q;
+
+  assign ht_sum   = (close_first_q ? '0 : ht_sum_q) + (close_ht_q ? HtW'(close_jet_q.pt) : '0);
+  assign ht_count = (close_first_q ? '0 : ht_count_q) + JetNumW'(close_ht_q);
+
+  always_ff @(posedge clk_i) begin
+    if (close_q) begin
+      ht_sum_q   <= ht_sum;
+      ht_count_q <= ht_count;
+    end
+    if (close_q && close_last_q) begin
+      ht_q      <= ht_sum;
+      ht_jets_q <= ht_count;
+    end
+  end
+
+  // TABLE INDEXES
+  // C = Q(a) or -Q(720 - a) and S = +-Q(|360 - a|) with a = |phi|. The sums
+  // are kept negated, so a positive C or S is subtracted.
+  logic [MagnitudeW-1:0] phi_magnitude;
+  logic index_q;
+  logic index_first_q;
+  logic index_last_q;
+  logic [JetPtW-1:0] index_pt_q;  // zero unless an HT jet
+  logic [QuarterIndexW-1:0] cos_index_q;
+  logic [QuarterIndexW-1:0] sin_index_q;
+  logic cos_sub_q;
+  logic sin_sub_q;
+
+  assign phi_magnitude = close_jet_q.phi[PhiW-1] ? MagnitudeW'(-close_jet_q.phi) :
+      MagnitudeW'(close_jet_q.phi);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) index_q <= 1'b0;
+    else index_q <= close_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (close_q) begin
+      index_first_q <= close_first_q;
+      index_last_q  <= close_last_q;
+      index_pt_q    <= close_ht_q ? close_jet_q.pt : '0;
+      if (phi_magnitude <= Quarter) begin
+        cos_index_q <= QuarterIndexW'(phi_magnitude);
+        sin_index_q <= QuarterIndexW'(Quarter - phi_magnitude);
+      end else begin
+        cos_index_q <= QuarterIndexW'(Half - phi_magnitude);
+        sin_index_q <= QuarterIndexW'(phi_magnitude - Quarter);
+      end
+      cos_sub_q <= phi_magnitude <= Quarter;
+      sin_sub_q <= !close_jet_q.phi[PhiW-1];
+    end
+  end
+
+  // TABLE LOOKUP
+  // One table serves both axes, cosine in the first cycle and sine in the
+  // next. The index registers hold for both because closes are 3 cycles apart.
+  logic lookup_sin_q;
+  logic quarter_valid_q;
+  logic quarter_axis_q;  // 0 for x, 1 for y
+  logic quarter_sub_q;
+  logic quarter_first_q;
+  logic quarter_last_q;
+  logic [QuarterW-1:0] quarter_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_sin_q    <= 1'b0;
+      quarter_valid_q <= 1'b0;
+    end else begin
+      lookup_sin_q    <= index_q;
+      quarter_valid_q <= index_q || lookup_sin_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    quarter_axis_q  <= lookup_sin_q;
+    quarter_sub_q   <= lookup_sin_q ? sin_sub_q : cos_sub_q;
+    quarter_first_q <= index_first_q;
+    quarter_last_q  <= index_last_q;
+    quarter_q       <= quarter_entry(lookup_sin_q ? sin_index_q : cos_index_q);
+  end
+
+  // PRODUCT
+  logic product_valid_q;
+  logic product_axis_q;
+  logic product_sub_q;
+  logic product_first_q;
+  logic product_last_q;
+  logic [ProductW-1:0] product_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) product_valid_q <= 1'b0;
+    else product_valid_q <= quarter_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    product_axis_q  <= quarter_axis_q;
+    product_sub_q   <= quarter_sub_q;
+    product_first_q <= quarter_first_q;
+    product_last_q  <= quarter_last_q;
+    product_q       <= index_pt_q * quarter_q;
+  end
+
+  // MHT X AND Y
+  // One adder serves both sums on alternate cycles. The final sums are kept
+  // as MHX and MHY, and the y sum of the last jet starts the CORDIC.
+  logic signed [AccW-1:0] mht_x_sum_q;
+  logic signed [AccW-1:0] mht_y_sum_q;
+  logic signed [AccW-1:0] acc_base;
+  logic [AccW-1:0] acc_term;
+  logic signed [AccW-1:0] acc_sum;
+  logic signed [MhtXyW-1:0] mht_x_q;
+  logic signed [MhtXyW-1:0] mht_y_q;
+  logic cordic_start_q;
+
+  assign acc_base = product_first_q ? '0 : (product_axis_q ? mht_y_sum_q : mht_x_sum_q);
+  assign acc_term = product_sub_q ? ~AccW'(product_q) : AccW'(product_q);
+  assign acc_sum  = acc_base + $signed(acc_term) + AccW'(product_sub_q);
+
+  always_ff @(posedge clk_i) begin
+    if (product_valid_q && !product_axis_q) mht_x_sum_q <= acc_sum;
+    if (product_valid_q && product_axis_q) mht_y_sum_q <= acc_sum;
+    if (product_valid_q && product_last_q && !product_axis_q) begin
+      mht_x_q <= MhtXyW'(acc_sum >>> MhtShift);
+    end
+    if (product_valid_q && product_last_q && product_axis_q) begin
+      mht_y_q <= MhtXyW'(acc_sum >>> MhtShift);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cordic_start_q <= 1'b0;
+    else cordic_start_q <= product_valid_q && product_last_q && product_axis_q;
+  end
+
+  // CORDIC
+  logic mht_valid;
+  logic [MhtW-1:0] mht;
+  logic signed [PhiW-1:0] mht_phi;
+
+  gpf_jet_cordic u_cordic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(cordic_start_q),
+      .mht_x_i(mht_x_q),
+      .mht_y_i(mht_y_q),
+      .valid_o(mht_valid),
+      .mht_o  (mht),
+      .phi_o  (mht_phi)
+  );
+
+  // FRAME SEQUENCE
+  // Steps count the cycles from the event record. The strobe and the first
+  // read leave in the same step, so jet word 1 follows the strobe.
+  localparam int unsigned StartStep = JetDecisionCycle - JetEventCycle - 1;
+  localparam int unsigned JetStep = StartStep + 1;
+  localparam int unsigned SumsStep = JetStep + NumJets;
+  localparam int unsigned LastStep = SumsStep + 1;
+  localparam int unsigned StepW = $clog2(LastStep + 1);
+
+  logic [StepW-1:0] step_q;
+  logic read_bank_q;
+  logic [JetIndexW-1:0] read_index;
+  jet_evt_t evt_q;
+
+  assign store_read  = step_q >= StepW'(StartStep) && step_q < StepW'(SumsStep - 1);
+  assign read_index  = JetIndexW'(step_q - StepW'(StartStep));
+  assign store_raddr = {read_bank_q, read_index};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q      <= '0;
+      read_bank_q <= 1'b0;
+    end else if (evt_valid_i) begin
+      step_q      <= StepW'(1);
+      read_bank_q <= bank_q;
+    end else if (step_q == StepW'(LastStep)) begin
+      step_q <= '0;
+    end else if (step_q != '0) begin
+      step_q <= step_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (evt_valid_i) evt_q <= evt_i;
+  end
+
+  // OUTPUT REGISTERS
+  jet_sums_word_t sums_word;
+  jet_mht_word_t  mht_word;
+
+  always_comb begin
+    sums_word         = '0;
+    sums_word.ht_jets = ht_jets_q;
+    sums_word.mht_phi = mht_phi;
+    sums_word.mht     = mht;
+    sums_word.ht      = ht_q;
+    mht_word.mht_y    = mht_y_q;
+    mht_word.mht_x    = mht_x_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_start_o <= 1'b0;
+      frame_evt_o   <= '0;
+      word_o        <= '0;
+      word_valid_o  <= 1'b0;
+    end else begin
+      frame_start_o <= step_q == StepW'(StartStep);
+      if (step_q == StepW'(StartStep)) frame_evt_o <= evt_q;
+      word_valid_o <= step_q >= StepW'(JetStep) && step_q <= StepW'(LastStep);
+      if (step_q >= StepW'(JetStep) && step_q < StepW'(SumsStep)) word_o <= store_rdata;
+      else if (step_q == StepW'(SumsStep)) word_o <= sums_word;
+      else if (step_q == StepW'(LastStep)) word_o <= mht_word;
+      else word_o <= '0;
+    end
+  end
+
+  // SCHEDULE CHECKS
+  // The records kept here feed assertions only.
+  logic sums_ready_q;  // CORDIC result not yet sent
+  logic last_valid_q;  // previous close had a jet
+  logic [JetIndexW-1:0] last_index_q;
+  logic [JetNumW-1:0] jet_num_q;
+  logic signed [LimitW-1:0] phi_wide;
+  logic signed [LimitW-1:0] half_wide;
+
+  assign phi_wide  = LimitW'($signed(jet_i.phi));
+  assign half_wide = $signed(LimitW'(Half));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sums_ready_q <= 1'b0;
+      last_valid_q <= 1'b0;
+      last_index_q <= LastIndex;
+      jet_num_q    <= '0;
+    end else begin
+      if (mht_valid) sums_ready_q <= 1'b1;
+      else if (step_q == StepW'(LastStep)) sums_ready_q <= 1'b0;
+      if (jet_close_i) begin
+        last_valid_q <= jet_i.valid;
+        last_index_q <= jet_index_i;
+        jet_num_q    <= (jet_index_i == '0 ? '0 : jet_num_q) + JetNumW'(jet_i.valid);
+      end
+    end
+  end
+
+  `GPF_ASSERT_INIT(StoreFitsMacro, StoreDepth <= 64 && StoreAddrW == JetIndexW + 1)
+  `GPF_ASSERT(ClosesApart, !(jet_close_i && (close_q || index_q)))
+  `GPF_ASSERT(ClosesInOrder, !jet_close_i || jet_index_i == last_index_q + 1'b1)
+  `GPF_ASSERT(JetsFillInOrder, !(jet_close_i && jet_i.valid && jet_index_i != '0 && !last_valid_q))
+  `GPF_ASSERT(JetPhiInRange,
+              !(jet_close_i && jet_i.valid) || (phi_wide >= -half_wide && phi_wide < half_wide))
+  `GPF_ASSERT(EventAfterCloses, !evt_valid_i || last_index_q == LastIndex)
+  `GPF_ASSERT(EventJetCount, !evt_valid_i || evt_i.jets == jet_num_q)
+  `GPF_ASSERT(EventWhileIdle, !evt_valid_i || step_q == '0)
+  `GPF_ASSERT(SumsReadyInTime, step_q != StepW'(SumsStep) || sums_ready_q)
+  `GPF_ASSERT(CordicOnceAFrame, !(mht_valid && sums_ready_q))
+  `GPF_ASSERT_KNOWN(FrameStartKnown, frame_start_o)
+  `GPF_ASSERT_KNOWN(WordValidKnown, word_valid_o)
+  `GPF_COVER(EmptyEvent, evt_valid_i && evt_i.jets == '0)
+  `GPF_COVER(FullEvent, evt_valid_i && evt_i.jets == JetNumW'(NumJets))
+  `GPF_COVER(HtAllJets, close_q && close_last_q && ht_count == JetNumW'(NumJets))
+
+endmodule
