@@ -2,6 +2,8 @@
 +define+GPF_MACRO_RAM
 rtl/gpf_pkg.sv
 rtl/gpf_puppi_tables_pkg.sv
+rtl/gpf_jet_trig_pkg.sv
+rtl/gpf_crc_pkg.sv
 rtl/gpf_ram_1r1w.sv
 rtl/gpf_counter.sv
 rtl/gpf_reset_sync.sv
@@ -13,6 +15,7 @@ rtl/gpf_regionizer_send.sv
 rtl/gpf_regionizer.sv
 rtl/gpf_region_store.sv
 rtl/gpf_halo_rx.sv
+rtl/gpf_regs_counters.sv
 rtl/gpf_regs.sv
 rtl/gpf_had_linker_pe.sv
 rtl/gpf_had_linker.sv
@@ -30,4 +33,9 @@ rtl/gpf_packer.sv
 rtl/gpf_sorter.sv
 rtl/gpf_cand_store.sv
 rtl/gpf_framer.sv
+rtl/gpf_jet_pe.sv
+rtl/gpf_jet_chain.sv
+rtl/gpf_jet_cordic.sv
+rtl/gpf_jet_sums.sv
+rtl/gpf_jet_framer.sv
 rtl/gpf_top.sv

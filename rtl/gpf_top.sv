@@ -1,4 +1,4 @@
-// Correlator instance: four input links, two output lanes, the halo exchange and APB4 registers.
+// Correlator instance: four input links, three output lanes, the halo exchange and APB4 registers.
 module gpf_top
   import gpf_pkg::*;
 (
@@ -44,6 +44,12 @@ module gpf_top
     output logic             pup_tvalid_o,
     input  logic             pup_tready_i,
     output logic             pup_tlast_o,
+
+    // Jet frame lane
+    output logic [WordW-1:0] jet_tdata_o,
+    output logic             jet_tvalid_o,
+    input  logic             jet_tready_i,
+    output logic             jet_tlast_o,
 
     // Halo exchange output group
     output logic             halo_active_o,
@@ -236,6 +242,8 @@ module gpf_top
   logic                           frame_commit;
   event_cnt_t                     frame_cnt;
   pup_cfg_t                       pup_cfg;
+  jet_cfg_t                       jet_cfg;
+  jet_cnt_t                       jet_frame_cnt;
   event_cnt_t                     pup_frame_cnt;
   halo_cfg_t                      halo_cfg;
   halo_rx_cnt_t    [NumSides-1:0] halo_rx_cnt;
@@ -274,6 +282,7 @@ module gpf_top
       .pslverr_o,
       .cfg_o           (cfg),
       .pup_cfg_o       (pup_cfg),
+      .jet_cfg_o       (jet_cfg),
       .commit_pending_o(commit_pending),
       .commit_take_i   (commit_take),
       .commit_now_o    (commit_now),
@@ -286,6 +295,7 @@ module gpf_top
       .region_cnt_i    (region_cnt),
       .event_cnt_i     (event_cnt),
       .pup_event_cnt_i (pup_frame_cnt),
+      .jet_cnt_i       (jet_frame_cnt),
       .halo_cfg_o      (halo_cfg),
       .halo_rx_cnt_i   (halo_rx_cnt),
       .halo_cnt_i      (halo_cnt)
@@ -617,6 +627,12 @@ module gpf_top
   );
 
   // FRAMER
+  // The main framer feeds no tap, so its tap outputs stay zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  frame_tap_t main_tap;
+  tap_evt_t   main_tap_evt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   gpf_framer u_framer (
       .clk_i,
       .rst_ni,
@@ -641,7 +657,9 @@ module gpf_top
       .out_tlast_o,
       .frame_done_o      (frame_done),
       .frame_commit_o    (frame_commit),
-      .cnt_o             (frame_cnt)
+      .cnt_o             (frame_cnt),
+      .tap_o             (main_tap),
+      .tap_evt_o         (main_tap_evt)
   );
 
   // PUPPI SORTER
@@ -695,12 +713,15 @@ module gpf_top
 
   // PUPPI FRAMER
   // Only the main framer counts events in flight and releases the commit.
-  logic pup_frame_done;
-  logic pup_frame_commit;
+  logic       pup_frame_done;
+  logic       pup_frame_commit;
+  frame_tap_t pup_tap;
+  tap_evt_t   pup_tap_evt;
 
   gpf_framer #(
       .HeaderTag (PupHeaderTag),
-      .TrailerTag(PupTrailerTag)
+      .TrailerTag(PupTrailerTag),
+      .TapEnable (1'b1)
   ) u_pup_framer (
       .clk_i,
       .rst_ni,
@@ -725,7 +746,68 @@ module gpf_top
       .out_tlast_o       (pup_tlast_o),
       .frame_done_o      (pup_frame_done),
       .frame_commit_o    (pup_frame_commit),
-      .cnt_o             (pup_frame_cnt)
+      .cnt_o             (pup_frame_cnt),
+      .tap_o             (pup_tap),
+      .tap_evt_o         (pup_tap_evt)
+  );
+
+  // JET CHAIN
+  jet_t                     chain_jet;
+  logic     [JetIndexW-1:0] chain_jet_index;
+  logic                     chain_jet_close;
+  jet_cfg_t                 chain_jet_cfg;
+  jet_evt_t                 chain_evt;
+  logic                     chain_evt_valid;
+
+  gpf_jet_chain u_jet_chain (
+      .clk_i,
+      .rst_ni,
+      .tap_i       (pup_tap),
+      .tap_evt_i   (pup_tap_evt),
+      .jet_cfg_i   (jet_cfg),
+      .commit_now_i(commit_now),
+      .jet_o       (chain_jet),
+      .jet_index_o (chain_jet_index),
+      .jet_close_o (chain_jet_close),
+      .jet_cfg_o   (chain_jet_cfg),
+      .evt_o       (chain_evt),
+      .evt_valid_o (chain_evt_valid)
+  );
+
+  // JET SUMS
+  logic                 jet_frame_start;
+  jet_evt_t             jet_frame_evt;
+  logic     [WordW-1:0] jet_word;
+  logic                 jet_word_valid;
+
+  gpf_jet_sums u_jet_sums (
+      .clk_i,
+      .rst_ni,
+      .jet_i        (chain_jet),
+      .jet_index_i  (chain_jet_index),
+      .jet_close_i  (chain_jet_close),
+      .jet_cfg_i    (chain_jet_cfg),
+      .evt_i        (chain_evt),
+      .evt_valid_i  (chain_evt_valid),
+      .frame_start_o(jet_frame_start),
+      .frame_evt_o  (jet_frame_evt),
+      .word_o       (jet_word),
+      .word_valid_o (jet_word_valid)
+  );
+
+  // JET FRAMER
+  gpf_jet_framer u_jet_framer (
+      .clk_i,
+      .rst_ni,
+      .frame_start_i(jet_frame_start),
+      .frame_evt_i  (jet_frame_evt),
+      .word_i       (jet_word),
+      .word_valid_i (jet_word_valid),
+      .jet_tdata_o,
+      .jet_tvalid_o,
+      .jet_tready_i,
+      .jet_tlast_o,
+      .cnt_o        (jet_frame_cnt)
   );
 
   // PORT CHECKS
@@ -735,8 +817,12 @@ module gpf_top
   `GPF_ASSERT(PupOutputHeldUnderBackpressure,
               pup_tvalid_o && !pup_tready_i |=> pup_tvalid_o && $stable(pup_tdata_o) && $stable
               (pup_tlast_o))
+  `GPF_ASSERT(JetOutputHeldUnderBackpressure,
+              jet_tvalid_o && !jet_tready_i |=> jet_tvalid_o && $stable(jet_tdata_o) && $stable
+              (jet_tlast_o))
   `GPF_ASSERT_KNOWN(OutputValidKnown, out_tvalid_o)
   `GPF_ASSERT_KNOWN(PupOutputValidKnown, pup_tvalid_o)
+  `GPF_ASSERT_KNOWN(JetOutputValidKnown, jet_tvalid_o)
 
   // Both framers decide on one event in the same cycle, whatever either lane's backpressure.
   `GPF_ASSERT(FramesDoneTogether, frame_done == pup_frame_done)
