@@ -1112,6 +1112,11 @@ pi/720/64. From the final ``x`` and ``z``:
 - ``MHT phi = wrap((z + 32) >> 6)``, in pi/720, where ``wrap`` adds or
   subtracts 1440 to land in [-720, 720).
 
+``MHT`` can pass 1048575 before the ``min``, although the exact magnitude
+never exceeds ``HT``, because the table, the floor shifts and the gain
+constant each round. Sixteen jets of ``pt`` 65535 at ``phi`` = 106 give
+1048599, for example.
+
 An event without HT jets has ``MHX = MHY = 0``, ``MHT = 0`` and an MHT phi of
 ``wrap((25563 + 32) >> 6)`` = 399, which carries no meaning.
 

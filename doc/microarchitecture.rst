@@ -1105,10 +1105,10 @@ which is port cycle ``P + 364``.
      - Jet framer decision, header into the buffer
    * - 360 to 377
      - Words 1 to 18 from the sums unit
-   * - 378
-     - Trailer
    * - 362
      - Header on the jet lane
+   * - 378
+     - Trailer
 
 gpf_framer tap
 ^^^^^^^^^^^^^^

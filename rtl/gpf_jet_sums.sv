@@ -25,8 +25,13 @@ module gpf_jet_sums
   localparam int unsigned StoreAddrW = $clog2(StoreDepth);
   localparam int unsigned LimitW = EtaW + 1;
   localparam int unsigned MagnitudeW = PhiW;
-  localparam int unsigned ProductW = JetPtW + QuarterW;
-  localparam int unsigned AccW = ProductW + JetIndexW;  // signed, 16 products
+  localparam int unsigned MulW = JetPtW;
+  localparam int unsigned ProductW = 2 * MulW;
+  localparam int unsigned AccW = JetPtW + QuarterW + JetIndexW;  // signed, 16 products
+  localparam int unsigned GainLowW = 16;  // x is split here for the gain product
+  localparam int unsigned GainSumShift = CordicGainShift - GainLowW;
+  localparam int unsigned GainSumW = ProductW - GainSumShift;
+  localparam logic [GainLowW:0] GainRound = (GainLowW + 1)'(1) << (CordicGainShift - 1 - GainLowW);
   localparam logic [MagnitudeW-1:0] Quarter = MagnitudeW'(TrigQuarter);
   localparam logic [MagnitudeW-1:0] Half = MagnitudeW'(2 * TrigQuarter);
   localparam logic [JetIndexW-1:0] LastIndex = JetIndexW'(NumJets - 1);
@@ -198,42 +203,114 @@ module gpf_jet_sums
     quarter_q       <= quarter_entry(lookup_sin_q ? sin_index_q : cos_index_q);
   end
 
+  // CORDIC
+  logic cordic_start_q;
+  logic cordic_done;
+  logic [MhtXyW-2:0] cordic_x;
+  logic signed [PhiW-1:0] mht_phi;
+  logic signed [MhtXyW-1:0] mht_x_q;
+  logic signed [MhtXyW-1:0] mht_y_q;
+
+  gpf_jet_cordic u_cordic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(cordic_start_q),
+      .mht_x_i(mht_x_q),
+      .mht_y_i(mht_y_q),
+      .done_o (cordic_done),
+      .x_o    (cordic_x),
+      .phi_o  (mht_phi)
+  );
+
+  // GAIN SLOTS
+  // The gain product of the CORDIC x takes the table multiplier in two cycles
+  // that no jet uses, low half first. Closes are 3 cycles apart, so every
+  // third cycle at least is free and the MHT is ready 7 cycles after the
+  // CORDIC at worst.
+  logic low_wait_q;
+  logic high_wait_q;
+  logic low_pending;
+  logic gain_low_slot;
+  logic gain_high_slot;
+
+  assign low_pending    = cordic_done || low_wait_q;
+  assign gain_low_slot  = low_pending && !quarter_valid_q;
+  assign gain_high_slot = high_wait_q && !quarter_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_wait_q  <= 1'b0;
+      high_wait_q <= 1'b0;
+    end else begin
+      low_wait_q  <= low_pending && quarter_valid_q;
+      high_wait_q <= gain_low_slot || (high_wait_q && quarter_valid_q);
+    end
+  end
+
   // PRODUCT
+  logic [MulW-1:0] mul_a;
+  logic [MulW-1:0] mul_b;
   logic product_valid_q;
+  logic product_low_q;  // low gain product
+  logic product_high_q;  // high gain product
   logic product_axis_q;
   logic product_sub_q;
   logic product_first_q;
   logic product_last_q;
   logic [ProductW-1:0] product_q;
 
+  always_comb begin
+    mul_a = index_pt_q;
+    mul_b = MulW'(quarter_q);
+    if (gain_low_slot) mul_a = cordic_x[GainLowW-1:0];
+    if (gain_high_slot) mul_a = MulW'(cordic_x[MhtXyW-2:GainLowW]);
+    if (gain_low_slot || gain_high_slot) mul_b = MulW'(CordicGain);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) product_valid_q <= 1'b0;
-    else product_valid_q <= quarter_valid_q;
+    if (!rst_ni) begin
+      product_valid_q <= 1'b0;
+      product_low_q   <= 1'b0;
+      product_high_q  <= 1'b0;
+    end else begin
+      product_valid_q <= quarter_valid_q;
+      product_low_q   <= gain_low_slot;
+      product_high_q  <= gain_high_slot;
+    end
   end
 
   always_ff @(posedge clk_i) begin
     product_axis_q  <= quarter_axis_q;
-    product_sub_q   <= quarter_sub_q;
+    product_sub_q   <= quarter_valid_q && quarter_sub_q;
     product_first_q <= quarter_first_q;
     product_last_q  <= quarter_last_q;
-    product_q       <= index_pt_q * quarter_q;
+    product_q       <= mul_a * mul_b;
   end
 
   // MHT X AND Y
-  // One adder serves both sums on alternate cycles. The final sums are kept
-  // as MHX and MHY, and the y sum of the last jet starts the CORDIC.
+  // One adder serves both sums on alternate cycles and adds the two gain
+  // products in a free cycle. The final sums are kept as MHX and MHY, and the
+  // y sum of the last jet starts the CORDIC.
   logic signed [AccW-1:0] mht_x_sum_q;
   logic signed [AccW-1:0] mht_y_sum_q;
   logic signed [AccW-1:0] acc_base;
   logic [AccW-1:0] acc_term;
   logic signed [AccW-1:0] acc_sum;
-  logic signed [MhtXyW-1:0] mht_x_q;
-  logic signed [MhtXyW-1:0] mht_y_q;
-  logic cordic_start_q;
+  logic [GainLowW:0] gain_low_q;
+  logic [GainSumW-1:0] gain_sum_q;
+  logic gain_ready_q;
+  logic [MhtW-1:0] mht;
 
-  assign acc_base = product_first_q ? '0 : (product_axis_q ? mht_y_sum_q : mht_x_sum_q);
+  always_comb begin
+    if (product_high_q) acc_base = AccW'(gain_low_q);
+    else if (product_first_q) acc_base = '0;
+    else if (product_axis_q) acc_base = mht_y_sum_q;
+    else acc_base = mht_x_sum_q;
+  end
+
   assign acc_term = product_sub_q ? ~AccW'(product_q) : AccW'(product_q);
-  assign acc_sum  = acc_base + $signed(acc_term) + AccW'(product_sub_q);
+  assign acc_sum = acc_base + $signed(acc_term) + AccW'(product_sub_q);
+  assign mht = gain_sum_q[GainSumW-1:MhtW] != '0 ? '1 : gain_sum_q[MhtW-1:0];
 
   always_ff @(posedge clk_i) begin
     if (product_valid_q && !product_axis_q) mht_x_sum_q <= acc_sum;
@@ -244,28 +321,19 @@ module gpf_jet_sums
     if (product_valid_q && product_last_q && product_axis_q) begin
       mht_y_q <= MhtXyW'(acc_sum >>> MhtShift);
     end
+    if (product_low_q) gain_low_q <= (GainLowW + 1)'(product_q[ProductW-1:GainLowW]) + GainRound;
+    if (product_high_q) gain_sum_q <= acc_sum[GainSumShift+:GainSumW];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) cordic_start_q <= 1'b0;
-    else cordic_start_q <= product_valid_q && product_last_q && product_axis_q;
+    if (!rst_ni) begin
+      cordic_start_q <= 1'b0;
+      gain_ready_q   <= 1'b0;
+    end else begin
+      cordic_start_q <= product_valid_q && product_last_q && product_axis_q;
+      gain_ready_q   <= product_high_q;
+    end
   end
-
-  // CORDIC
-  logic mht_valid;
-  logic [MhtW-1:0] mht;
-  logic signed [PhiW-1:0] mht_phi;
-
-  gpf_jet_cordic u_cordic (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(cordic_start_q),
-      .mht_x_i(mht_x_q),
-      .mht_y_i(mht_y_q),
-      .valid_o(mht_valid),
-      .mht_o  (mht),
-      .phi_o  (mht_phi)
-  );
 
   // FRAME SEQUENCE
   // Steps count the cycles from the event record. The strobe and the first
@@ -336,7 +404,7 @@ module gpf_jet_sums
 
   // SCHEDULE CHECKS
   // The records kept here feed assertions only.
-  logic sums_ready_q;  // CORDIC result not yet sent
+  logic sums_ready_q;  // MHT not yet sent
   logic last_valid_q;  // previous close had a jet
   logic [JetIndexW-1:0] last_index_q;
   logic [JetNumW-1:0] jet_num_q;
@@ -353,7 +421,7 @@ module gpf_jet_sums
       last_index_q <= LastIndex;
       jet_num_q    <= '0;
     end else begin
-      if (mht_valid) sums_ready_q <= 1'b1;
+      if (gain_ready_q) sums_ready_q <= 1'b1;
       else if (step_q == StepW'(LastStep)) sums_ready_q <= 1'b0;
       if (jet_close_i) begin
         last_valid_q <= jet_i.valid;
@@ -373,11 +441,15 @@ module gpf_jet_sums
   `GPF_ASSERT(EventJetCount, !evt_valid_i || evt_i.jets == jet_num_q)
   `GPF_ASSERT(EventWhileIdle, !evt_valid_i || step_q == '0)
   `GPF_ASSERT(SumsReadyInTime, step_q != StepW'(SumsStep) || sums_ready_q)
-  `GPF_ASSERT(CordicOnceAFrame, !(mht_valid && sums_ready_q))
+  `GPF_ASSERT(GainOnceAFrame, !(gain_ready_q && sums_ready_q))
   `GPF_ASSERT_KNOWN(FrameStartKnown, frame_start_o)
   `GPF_ASSERT_KNOWN(WordValidKnown, word_valid_o)
   `GPF_COVER(EmptyEvent, evt_valid_i && evt_i.jets == '0)
   `GPF_COVER(FullEvent, evt_valid_i && evt_i.jets == JetNumW'(NumJets))
   `GPF_COVER(HtAllJets, close_q && close_last_q && ht_count == JetNumW'(NumJets))
+  `GPF_COVER(EtaAtLimit, jet_close_i && ht_in && (eta_wide == eta_limit || eta_wide == -eta_limit))
+  `GPF_COVER(PtAtThreshold, jet_close_i && ht_in && jet_i.pt == jet_cfg_i.ht_threshold)
+  `GPF_COVER(GainLowWaits, low_wait_q)
+  `GPF_COVER(GainHighWaits, high_wait_q && quarter_valid_q)
 
 endmodule
