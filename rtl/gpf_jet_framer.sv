@@ -324,6 +324,7 @@ module gpf_jet_framer #(
 `endif
 
   `GPF_ASSERT(WordsOnSchedule, word_valid_i == body_word)
+  `GPF_ASSERT(RecordHeld, !seq_q || frame_evt_i == $past(frame_evt_i))
   `GPF_ASSERT(LaneHeld, !$past(jet_tvalid_o && !jet_tready_i)
               || (jet_tvalid_o && jet_tdata_o == $past(jet_tdata_o) && jet_tlast_o == $past
               (jet_tlast_o)))

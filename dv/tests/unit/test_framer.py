@@ -16,6 +16,7 @@ DESC_CYCLE = 219
 SORTER_DRAIN_CYCLE = 222
 DECISION_CYCLE = 251
 HEADER_LANE_CYCLE = 254
+TAP_CYCLE = 253
 WORD_READ_LATENCY = 2
 
 FRAME_WORDS = 48
@@ -28,6 +29,7 @@ FLAG_DEPTH = 4
 TAGS = {"main": (0xA5, 0x5A), "puppi": (0xC3, 0x3C)}
 STREAM = os.environ.get("GPF_FRAMER_STREAM", "main")
 HEADER_TAG, TRAILER_TAG = TAGS[STREAM]
+TAP_ENABLE = os.environ.get("GPF_FRAMER_TAP", "0") == "1"
 
 # See test_sorter.py: random initial values give a clock edge at time zero.
 TIME_ZERO_PLUSARGS = ["+verilator+rand+reset+1"]
@@ -76,6 +78,25 @@ class EventData:
             | (self.built << 7)
             | self.desc_suppressed
         )
+
+    def tap(self, slot):
+        """Slot word on the tap, with the event fields on slot 0."""
+        valid = int(slot < self.kept)
+        word = self.words[slot] if valid else 0
+        tap = (1 << 67) | (int(slot == 0) << 66) | (int(slot == SLOTS - 1) << 65) | (valid << 64) | word
+        if slot != 0:
+            return tap, None
+        flags = sum(f << (5 * n) for n, f in enumerate(self.flags))
+        evt = (
+            (self.bx << 32)
+            | (flags << 12)
+            | (self.vtx_missing << 11)
+            | (self.halo << 9)
+            | (self.commit << 8)
+            | (self.written << 7)
+            | self.kept
+        )
+        return tap, evt
 
     def frame(self, dropped):
         flags = sum(f << (5 * n) for n, f in enumerate(self.flags))
@@ -162,6 +183,7 @@ class Bench:
         header_cycles = []
         beat = 0
         held = None
+        taps_seen = 0
 
         for cycle in range(end):
             await FallingEdge(dut.clk_i)
@@ -192,6 +214,7 @@ class Bench:
                 if cycle == base[k] + DECISION_CYCLE:
                     level = FRAME_WORDS * written - transfers
                     levels.append(level)
+                    event.written = int(level <= FRAME_WORDS)
                     if level <= FRAME_WORDS:
                         expected_frames.append(event.frame(dropped_pending))
                         expected_done.append((1, 0, event))
@@ -202,6 +225,22 @@ class Bench:
                         dropped_pending = 1
             if valid and ready:
                 transfers += 1
+
+            # SLOT TAP
+            tap = int(dut.tap_o.value)
+            tap_evt = int(dut.tap_evt_o.value)
+            expected_tap, expected_evt = 0, None
+            if TAP_ENABLE:
+                for k, event in enumerate(events):
+                    slot = cycle - base[k] - TAP_CYCLE
+                    if 0 <= slot < SLOTS:
+                        expected_tap, expected_evt = event.tap(slot)
+            assert tap == expected_tap, f"cycle {cycle}: tap {tap:#x}, expected {expected_tap:#x}"
+            if expected_evt is not None:
+                assert tap_evt == expected_evt, f"cycle {cycle}: tap event {tap_evt:#x}, expected {expected_evt:#x}"
+                taps_seen += 1
+            elif not TAP_ENABLE:
+                assert tap_evt == 0, f"cycle {cycle}: tap event {tap_evt:#x} with the tap off"
 
             # WORD STORE
             dut.word_i.value = replies.pop(cycle, 0)
@@ -299,6 +338,9 @@ class Bench:
                 0,
             ), f"event {k}: done fields {seen[1:]}"
 
+        if TAP_ENABLE:
+            assert taps_seen == len(events), f"{taps_seen} events on the tap, expected {len(events)}"
+
         assert queue_peak <= FLAG_DEPTH, f"the bench queued {queue_peak} flag reports"
         self.queue_peak = queue_peak
 
@@ -387,7 +429,12 @@ def test_framer():
         toplevel="gpf_framer",
         test_module="test_framer",
         filelist=None,
-        sources=["rtl/gpf_pkg.sv", "rtl/gpf_ram_1r1w.sv", "rtl/gpf_framer.sv"],
+        sources=[
+            "rtl/gpf_pkg.sv",
+            "rtl/gpf_crc_pkg.sv",
+            "rtl/gpf_ram_1r1w.sv",
+            "rtl/gpf_framer.sv",
+        ],
         build_args=["-j", "2"],
         plusargs=TIME_ZERO_PLUSARGS,
         extra_env={"GPF_FRAMER_STREAM": "main"},
@@ -395,18 +442,23 @@ def test_framer():
 
 
 def test_framer_puppi_tags():
-    """The same tests on a framer built with the PUPPI frame's tags."""
+    """The same tests on a framer built as the PUPPI one, with its tags and the slot tap."""
     header, trailer = TAGS["puppi"]
     run_cocotb(
         name="back/unit_framer_puppi",
         toplevel="gpf_framer",
         test_module="test_framer",
         filelist=None,
-        sources=["rtl/gpf_pkg.sv", "rtl/gpf_ram_1r1w.sv", "rtl/gpf_framer.sv"],
-        parameters={"HeaderTag": header, "TrailerTag": trailer},
+        sources=[
+            "rtl/gpf_pkg.sv",
+            "rtl/gpf_crc_pkg.sv",
+            "rtl/gpf_ram_1r1w.sv",
+            "rtl/gpf_framer.sv",
+        ],
+        parameters={"HeaderTag": header, "TrailerTag": trailer, "TapEnable": 1},
         build_args=["-j", "2"],
         plusargs=TIME_ZERO_PLUSARGS,
-        extra_env={"GPF_FRAMER_STREAM": "puppi"},
+        extra_env={"GPF_FRAMER_STREAM": "puppi", "GPF_FRAMER_TAP": "1"},
     )
 
 
@@ -419,6 +471,7 @@ def test_framer_macro():
         filelist=None,
         sources=[
             "rtl/gpf_pkg.sv",
+            "rtl/gpf_crc_pkg.sv",
             "dv/models/fakeregfile_64x64.sv",
             "dv/models/fakeregfile_128x64.sv",
             "rtl/gpf_ram_1r1w.sv",

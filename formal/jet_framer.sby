@@ -1,0 +1,35 @@
+[tasks]
+ready
+stall
+ready_tight
+full
+
+[options]
+ready: mode prove
+ready: depth 16
+stall: mode prove
+ready_tight: mode prove
+ready_tight: depth 16
+full: mode prove
+full: depth 16
+
+[engines]
+ready: smtbmc bitwuzla
+stall: abc pdr
+ready_tight: smtbmc bitwuzla
+full: smtbmc bitwuzla
+
+[script]
+ready: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal
+stall: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal -G Backpressure=1
+ready_tight: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal -G Cadence=6
+full: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal -G FrameWords=20 -G Cadence=48
+prep -top gpf_jet_framer_formal
+
+[files]
+../rtl/gpf_pkg.sv
+../rtl/gpf_crc_pkg.sv
+../rtl/include/gpf_assert.svh
+../rtl/gpf_ram_1r1w.sv
+../rtl/gpf_jet_framer.sv
+gpf_jet_framer_formal.sv
