@@ -19,10 +19,10 @@ stall: abc pdr
 stall_puppi: abc pdr
 
 [script]
-ready: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_framer.sv gpf_framer_formal.sv --top gpf_framer_formal
-stall: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_framer.sv gpf_framer_formal.sv --top gpf_framer_formal -G Backpressure=1
-ready_puppi: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_framer.sv gpf_framer_formal.sv --top gpf_framer_formal -G HeaderTag=8'hC3 -G TrailerTag=8'h3C
-stall_puppi: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_framer.sv gpf_framer_formal.sv --top gpf_framer_formal -G Backpressure=1 -G HeaderTag=8'hC3 -G TrailerTag=8'h3C
+ready: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_frame_buffer.sv gpf_framer.sv gpf_framer_formal.sv --top gpf_framer_formal
+stall: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_frame_buffer.sv gpf_framer.sv gpf_framer_formal.sv --top gpf_framer_formal -G Backpressure=1
+ready_puppi: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_frame_buffer.sv gpf_framer.sv gpf_framer_formal.sv --top gpf_framer_formal -G HeaderTag=8'hC3 -G TrailerTag=8'h3C
+stall_puppi: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_frame_buffer.sv gpf_framer.sv gpf_framer_formal.sv --top gpf_framer_formal -G Backpressure=1 -G HeaderTag=8'hC3 -G TrailerTag=8'h3C
 prep -top gpf_framer_formal
 
 [files]
@@ -30,5 +30,6 @@ prep -top gpf_framer_formal
 ../rtl/gpf_crc_pkg.sv
 ../rtl/include/gpf_assert.svh
 ../rtl/gpf_ram_1r1w.sv
+../rtl/gpf_frame_buffer.sv
 ../rtl/gpf_framer.sv
 gpf_framer_formal.sv

@@ -285,7 +285,7 @@ module gpf_framer_formal #(
       end
       if (u_framer.seq_q) assert (u_framer.write_q == write_q);
       assert (words_q == WordsW'(u_framer.backlog_q));
-      assert (lane_word_q == u_framer.lane_word_q);
+      assert (lane_word_q == u_framer.u_out.lane_word_q);
 
       // one frame per cadence with the lane ready
       if (!Backpressure) begin

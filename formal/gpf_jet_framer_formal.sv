@@ -182,7 +182,7 @@ module gpf_jet_framer_formal #(
       if (in_frame) assert (u_framer.write_q == write_q);
       assert (u_framer.drop_pending_q == dropped_q);
       assert (words_q == WordsW'(u_framer.backlog_q));
-      assert (lane_word_q == u_framer.lane_word_q);
+      assert (lane_word_q == u_framer.u_out.lane_word_q);
 
       // one frame per cadence with the lane ready
       if (!Backpressure) begin
@@ -190,8 +190,8 @@ module gpf_jet_framer_formal #(
         assert (!tvalid || tlast == lane_trailer);
         assert (!lane_header || lane_word_q == '0);
         assert (!start || write);
-        assert (u_framer.skid_count_q == '0);
-        assert (u_framer.avail_q == WordsW'(frame_write_q));
+        assert (u_framer.u_out.skid_count_q == '0);
+        assert (u_framer.u_out.avail_q == WordsW'(frame_write_q));
       end
     end
   end

@@ -20,10 +20,10 @@ ready_tight: smtbmc bitwuzla
 full: smtbmc bitwuzla
 
 [script]
-ready: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal
-stall: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal -G Backpressure=1
-ready_tight: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal -G Cadence=6
-full: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal -G FrameWords=20 -G Cadence=48
+ready: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_frame_buffer.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal
+stall: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_frame_buffer.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal -G Backpressure=1
+ready_tight: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_frame_buffer.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal -G Cadence=6
+full: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_frame_buffer.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal -G FrameWords=20 -G Cadence=48
 prep -top gpf_jet_framer_formal
 
 [files]
@@ -31,5 +31,6 @@ prep -top gpf_jet_framer_formal
 ../rtl/gpf_crc_pkg.sv
 ../rtl/include/gpf_assert.svh
 ../rtl/gpf_ram_1r1w.sv
+../rtl/gpf_frame_buffer.sv
 ../rtl/gpf_jet_framer.sv
 gpf_jet_framer_formal.sv

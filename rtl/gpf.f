@@ -31,6 +31,7 @@ rtl/gpf_puppi_weight.sv
 rtl/gpf_packer.sv
 rtl/gpf_sorter.sv
 rtl/gpf_cand_store.sv
+rtl/gpf_frame_buffer.sv
 rtl/gpf_framer.sv
 rtl/gpf_jet_pe.sv
 rtl/gpf_jet_chain.sv

@@ -66,13 +66,11 @@ module gpf_framer #(
   import gpf_crc_pkg::crc_step32;
 
   localparam int unsigned BufferWords = 2 * FrameWords;
-  localparam int unsigned BufAddrW = $clog2(BufferWords);
   localparam int unsigned BacklogW = $clog2(BufferWords + 1);
   localparam int unsigned LineStages = DecisionDelay + 1 - ReadLatency;
   localparam int unsigned SlotCountW = $clog2(Slots + 1);
   localparam int unsigned WordIndexW = $clog2(FrameWords);
   localparam int unsigned DelayW = $clog2(DecisionDelay + 1);
-  localparam int unsigned OutCredits = 3;  // output register, two skid entries
   localparam int unsigned FlagDepth = 4;  // events from a flag report to their descriptor
   localparam int unsigned FlagIndexW = $clog2(FlagDepth);
   localparam int unsigned FlagCountW = $clog2(FlagDepth + 1);
@@ -269,12 +267,15 @@ module gpf_framer #(
     end
   end
 
-  // OUTPUT BUFFER WRITE
+  // OUTPUT BUFFER
   logic                buf_we;
-  logic [BufAddrW-1:0] buf_waddr_q;
   logic [   WordW-1:0] buf_wdata;
+  logic [BacklogW-1:0] unwritten_words;  // of the frame being written
+  logic                pop;
 
   assign buf_we = (decide && write_ok) || (seq_q && write_q);
+  assign unwritten_words = (seq_q && write_q) ? BacklogW'(FrameWords) - BacklogW'(word_q) : '0;
+  assign pop = out_tvalid_o && out_tready_i;
 
   always_comb begin
     if (decide) buf_wdata = header;
@@ -282,130 +283,22 @@ module gpf_framer #(
     else buf_wdata = word_i;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buf_waddr_q <= '0;
-    end else if (buf_we) begin
-      buf_waddr_q <= (buf_waddr_q == BufAddrW'(BufferWords - 1)) ? '0 : buf_waddr_q + 1'b1;
-    end
-  end
-
-  // OUTPUT BUFFER READ
-  logic                  buf_re;
-  logic [  BufAddrW-1:0] buf_raddr_q;
-  logic [     WordW-1:0] buf_rdata;
-  logic [  BacklogW-1:0] avail_q;  // words written and not yet read
-  logic [WordIndexW-1:0] read_word_q;
-  logic                  inflight_q;
-  logic                  inflight_last_q;
-  logic [           1:0] skid_count_q;
-  logic                  out_valid_q;
-
-  assign buf_re = avail_q != '0 &&
-      (3'(out_valid_q) + 3'(skid_count_q) + 3'(inflight_q)) < 3'(OutCredits);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buf_raddr_q     <= '0;
-      avail_q         <= '0;
-      read_word_q     <= '0;
-      inflight_q      <= 1'b0;
-      inflight_last_q <= 1'b0;
-    end else begin
-      avail_q    <= avail_q + BacklogW'(buf_we) - BacklogW'(buf_re);
-      inflight_q <= buf_re;
-      if (buf_re) begin
-        buf_raddr_q     <= (buf_raddr_q == BufAddrW'(BufferWords - 1)) ? '0 : buf_raddr_q + 1'b1;
-        read_word_q     <= (read_word_q == WordIndexW'(FrameWords - 1)) ? '0 : read_word_q + 1'b1;
-        inflight_last_q <= read_word_q == WordIndexW'(FrameWords - 1);
-      end
-    end
-  end
-
-  gpf_ram_1r1w #(
-      .Depth(BufferWords),
-      .Width(WordW)
-  ) u_buffer (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (buf_we),
-      .waddr_i(buf_waddr_q),
-      .wdata_i(buf_wdata),
-      .re_i   (buf_re),
-      .raddr_i(buf_raddr_q),
-      .rdata_o(buf_rdata)
+  gpf_frame_buffer #(
+      .FrameWords(FrameWords),
+      .HeaderTag (HeaderTag),
+      .TrailerTag(TrailerTag)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .we_i       (buf_we),
+      .wdata_i    (buf_wdata),
+      .backlog_i  (backlog_q),
+      .unwritten_i(unwritten_words),
+      .tdata_o    (out_tdata_o),
+      .tvalid_o   (out_tvalid_o),
+      .tready_i   (out_tready_i),
+      .tlast_o    (out_tlast_o)
   );
-
-  // OUTPUT REGISTER AND SKID
-  logic             pop;
-  logic             load_out;
-  logic [WordW-1:0] out_data_q;
-  logic             out_last_q;
-  logic [WordW-1:0] skid_data_q  [2];
-  logic [      1:0] skid_last_q;
-
-  logic             out_valid_d;
-  logic [WordW-1:0] out_data_d;
-  logic             out_last_d;
-  logic [      1:0] skid_count_d;
-  logic [WordW-1:0] skid_data_d  [2];
-  logic [      1:0] skid_last_d;
-
-  assign pop      = out_valid_q && out_tready_i;
-  assign load_out = !out_valid_q || pop;
-
-  always_comb begin
-    out_valid_d  = out_valid_q;
-    out_data_d   = out_data_q;
-    out_last_d   = out_last_q;
-    skid_count_d = skid_count_q;
-    skid_data_d  = skid_data_q;
-    skid_last_d  = skid_last_q;
-
-    if (load_out) begin
-      if (skid_count_q != '0) begin
-        out_valid_d    = 1'b1;
-        out_data_d     = skid_data_q[0];
-        out_last_d     = skid_last_q[0];
-        skid_data_d[0] = skid_data_q[1];
-        skid_last_d[0] = skid_last_q[1];
-        skid_count_d   = skid_count_q - 1'b1;
-      end else begin
-        out_valid_d = inflight_q;
-        out_data_d  = buf_rdata;
-        out_last_d  = inflight_last_q;
-      end
-    end
-
-    if (inflight_q && !(load_out && skid_count_q == '0)) begin
-      skid_data_d[skid_count_d[0]] = buf_rdata;
-      skid_last_d[skid_count_d[0]] = inflight_last_q;
-      skid_count_d                 = skid_count_d + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
-      out_last_q   <= 1'b0;
-      skid_count_q <= '0;
-      skid_last_q  <= '0;
-    end else begin
-      out_valid_q  <= out_valid_d;
-      out_last_q   <= out_last_d;
-      skid_count_q <= skid_count_d;
-      skid_last_q  <= skid_last_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    out_data_q  <= out_data_d;
-    skid_data_q <= skid_data_d;
-  end
-
-  assign out_tdata_o  = out_data_q;
-  assign out_tvalid_o = out_valid_q;
-  assign out_tlast_o  = out_last_q;
 
   // BACKLOG
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -503,59 +396,10 @@ module gpf_framer #(
   end
 
   localparam logic [WordIndexW-1:0] LastWord = WordIndexW'(FrameWords - 1);
-
-  function automatic logic [WordIndexW-1:0] word_after(logic [WordIndexW-1:0] word,
-                                                       int unsigned step);
-    return WordIndexW'((int'(word) + step) % FrameWords);
-  endfunction
-
-  // Word positions on the lane and in the buffer, write delay, stall history
-  logic [WordIndexW-1:0] lane_word_q;
-  logic [WordIndexW-1:0] write_word_q;
-  logic [           2:0] write_line_q;
-  logic                  stalled_q;
-  logic [  BacklogW-1:0] read_words;  // read from the buffer, not yet accepted
-  logic [  BacklogW-1:0] unwritten_words;  // of the frame being written
-  int                    buffer_span;
-  logic                  inflight_on_last;
-  logic                  skid_first_on_last;
-  logic                  skid_second_on_last;
-
-  assign read_words = BacklogW'(inflight_q) + BacklogW'(skid_count_q) + BacklogW'(out_valid_q);
-  assign unwritten_words = (seq_q && write_q) ? BacklogW'(FrameWords) - BacklogW'(word_q) : '0;
-  assign buffer_span = (int'(buf_waddr_q) + BufferWords - int'(buf_raddr_q)) % BufferWords;
-  assign inflight_on_last = word_after(lane_word_q, int'(read_words) - 1) == LastWord;
-  assign skid_first_on_last = word_after(lane_word_q, 1) == LastWord;
-  assign skid_second_on_last = word_after(lane_word_q, 2) == LastWord;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_word_q  <= '0;
-      write_word_q <= '0;
-      write_line_q <= '0;
-      stalled_q    <= 1'b0;
-    end else begin
-      if (pop) begin
-        lane_word_q <= (lane_word_q == LastWord) ? '0 : lane_word_q + 1'b1;
-      end
-      if (buf_we) begin
-        write_word_q <= (write_word_q == LastWord) ? '0 : write_word_q + 1'b1;
-      end
-      write_line_q <= {write_line_q[1:0], buf_we};
-      if (out_tvalid_o && !out_tready_i) stalled_q <= 1'b1;
-    end
-  end
 `endif
 
   `GPF_ASSERT(IdleWordZero, !slot_word || reads_q[ReadLatency-1] || word_i == '0)
   `GPF_ASSERT(ReadOnlyForSlots, !reads_q[ReadLatency-1] || slot_word)
-  `GPF_ASSERT(LaneHeld, !$past(out_tvalid_o && !out_tready_i)
-              || (out_tvalid_o && out_tdata_o == $past(out_tdata_o) && out_tlast_o == $past
-              (out_tlast_o)))
-  `GPF_ASSERT(BacklogBound, backlog_q <= BacklogW'(BufferWords))
-  `GPF_ASSERT(AvailBound, avail_q <= backlog_q)
-  `GPF_ASSERT(CreditBound, (3'(out_valid_q) + 3'(skid_count_q) + 3'(inflight_q)) <= 3'(OutCredits))
-  `GPF_ASSERT(NoOverwrite, !buf_we || avail_q < BacklogW'(BufferWords))
   `GPF_ASSERT(OneFrameAtATime, !decide || !seq_q || seq_end)
   `GPF_ASSERT(FlagQueueNoOverflow, !(halo_flags_valid_i && flag_full && !desc_valid_i))
   `GPF_ASSERT(FlagQueueNoUnderflow, !(desc_valid_i && flag_empty))
@@ -563,37 +407,8 @@ module gpf_framer #(
   `GPF_ASSERT(DrainWithinSlots,
               !drain_active_i || drain_first_i || drain_slot_q < SlotCountW'(Slots))
   `GPF_ASSERT(FirstBeforeDecision, !(drain_first_i && decide_pending_q && !decide))
-  `GPF_ASSERT(WriteWhole, !buf_we || decide == (write_word_q == '0))
-  `GPF_ASSERT(DecideOnFrameEnd, !decide || write_word_q == '0)
-  `GPF_ASSERT(LaneLastOnTrailer, !out_tvalid_o || out_tlast_o == (lane_word_q == LastWord))
-  `GPF_ASSERT(LaneHeaderTag,
-              !(out_tvalid_o && lane_word_q == '0) || out_tdata_o[WordW-1-:8] == HeaderTag)
-  `GPF_ASSERT(LaneTrailerTag, !(out_tvalid_o && out_tlast_o) || out_tdata_o[31:24] == TrailerTag)
-
-  // Output path bookkeeping
-  `GPF_ASSERT(AddressRange, int'(buf_waddr_q) < BufferWords && int'(buf_raddr_q) < BufferWords)
-  `GPF_ASSERT(WordRange,
-              read_word_q <= LastWord && lane_word_q <= LastWord && write_word_q <= LastWord)
-  `GPF_ASSERT(PathCount, backlog_q == avail_q + read_words + unwritten_words)
-  `GPF_ASSERT(SkidBehindOutput, skid_count_q == '0 || (out_valid_q && skid_count_q <= 2'd2))
-  `GPF_ASSERT(ReadPosition, read_word_q == word_after(lane_word_q, int'(read_words)))
-  `GPF_ASSERT(WritePosition, write_word_q == word_after(read_word_q, int'(avail_q)))
-  `GPF_ASSERT(ReadAddress, read_word_q == WordIndexW'(int'(buf_raddr_q) % FrameWords))
-  `GPF_ASSERT(WriteAddress, write_word_q == WordIndexW'(int'(buf_waddr_q) % FrameWords))
-  `GPF_ASSERT(BufferSpan, buffer_span == int'(avail_q) % BufferWords)
-  `GPF_ASSERT(InflightLast, !inflight_q || inflight_last_q == inflight_on_last)
-  `GPF_ASSERT(SkidFirstLast, skid_count_q == '0 || skid_last_q[0] == skid_first_on_last)
-  `GPF_ASSERT(SkidSecondLast, skid_count_q < 2'd2 || skid_last_q[1] == skid_second_on_last)
+  `GPF_ASSERT(WriteWhole, !buf_we || decide == (unwritten_words == '0))
+  `GPF_ASSERT(DecideOnFrameEnd, !decide || unwritten_words == '0)
   `GPF_ASSERT(SequenceWord, !seq_q || (word_q != '0 && word_q <= LastWord))
-  `GPF_ASSERT(SequenceWrite, !(seq_q && write_q) || write_word_q == word_q)
-  `GPF_ASSERT(SequenceIdle, seq_q || write_word_q == '0)
-
-  // With the lane ready since reset, every buffer write is on the lane three cycles later.
-  `GPF_ASSERT(ReadyLaneDelay, stalled_q || out_tvalid_o == write_line_q[2])
-`ifndef FORMAL
-  // The formal tools do not take $isunknown.
-  `GPF_ASSERT_KNOWN(LaneControlKnown, {out_tvalid_o, out_tlast_o})
-  `GPF_ASSERT_KNOWN(LaneDataKnown, out_tvalid_o ? out_tdata_o : '0)
-`endif
 
 endmodule

@@ -26,7 +26,7 @@ UNITS = {
     "gpf_halo_rx": ["gpf_halo_rx"],
     "gpf_puppi_weight": ["gpf_puppi_weight", "gpf_puppi_recip"],
     "gpf_regs": ["gpf_regs", "gpf_regs_counters", "gpf_counter"],
-    "gpf_framer": ["gpf_framer", "gpf_crc_pkg"],
+    "gpf_framer": ["gpf_framer", "gpf_frame_buffer", "gpf_crc_pkg"],
     "gpf_jet_chain": ["gpf_jet_chain", "gpf_jet_pe"],
     "gpf_jet_sums": ["gpf_jet_sums", "gpf_jet_cordic", "gpf_jet_trig_pkg"],
     "gpf_jet_framer": ["gpf_jet_framer"],

@@ -61,6 +61,7 @@ UNIT_TESTS = {
     "rtl/gpf_packer.sv": "dv/tests/unit/test_packer.py",
     "rtl/gpf_sorter.sv": "dv/tests/unit/test_sorter.py",
     "rtl/gpf_framer.sv": "dv/tests/unit/test_framer.py",
+    "rtl/gpf_crc_pkg.sv": "dv/tests/unit/test_framer.py",
     "rtl/gpf_cand_store.sv": "dv/tests/unit/test_cand_store.py",
     "rtl/gpf_had_linker_pe.sv": "dv/tests/unit/test_had_linker_pe.py",
     "rtl/gpf_had_linker.sv": "dv/tests/unit/test_had_linker.py",

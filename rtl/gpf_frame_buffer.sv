@@ -1,0 +1,246 @@
+// Two-frame output buffer with output register and skid, shared by the framers.
+`include "gpf_assert.svh"
+
+module gpf_frame_buffer #(
+    parameter int unsigned FrameWords = gpf_pkg::FrameWords,
+    parameter logic [7:0] HeaderTag = gpf_pkg::HeaderTag,  // lane checks only
+    parameter logic [7:0] TrailerTag = gpf_pkg::TrailerTag,
+    parameter int unsigned BacklogW = $clog2(2 * FrameWords + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                      we_i,
+    input logic [gpf_pkg::WordW-1:0] wdata_i,
+    // Checks only: words of written frames not yet transferred, and words of
+    // the frame being written that are still to come.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [      BacklogW-1:0] backlog_i,
+    input logic [      BacklogW-1:0] unwritten_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic [gpf_pkg::WordW-1:0] tdata_o,
+    output logic                      tvalid_o,
+    input  logic                      tready_i,
+    output logic                      tlast_o
+);
+
+  import gpf_pkg::WordW;
+
+  localparam int unsigned BufferWords = 2 * FrameWords;
+  localparam int unsigned BufAddrW = $clog2(BufferWords);
+  localparam int unsigned WordIndexW = $clog2(FrameWords);
+  localparam int unsigned OutCredits = 3;  // output register, two skid entries
+  localparam logic [WordIndexW-1:0] LastWord = WordIndexW'(FrameWords - 1);
+
+  `GPF_ASSERT_INIT(BacklogFits, BacklogW >= $clog2(BufferWords + 1))
+
+  // WRITE
+  logic [BufAddrW-1:0] buf_waddr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_waddr_q <= '0;
+    end else if (we_i) begin
+      buf_waddr_q <= (buf_waddr_q == BufAddrW'(BufferWords - 1)) ? '0 : buf_waddr_q + 1'b1;
+    end
+  end
+
+  // READ
+  logic                  buf_re;
+  logic [  BufAddrW-1:0] buf_raddr_q;
+  logic [     WordW-1:0] buf_rdata;
+  logic [  BacklogW-1:0] avail_q;  // words written and not yet read
+  logic [WordIndexW-1:0] read_word_q;
+  logic                  inflight_q;
+  logic                  inflight_last_q;
+  logic [           1:0] skid_count_q;
+  logic                  out_valid_q;
+
+  assign buf_re = avail_q != '0 &&
+      (3'(out_valid_q) + 3'(skid_count_q) + 3'(inflight_q)) < 3'(OutCredits);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_raddr_q     <= '0;
+      avail_q         <= '0;
+      read_word_q     <= '0;
+      inflight_q      <= 1'b0;
+      inflight_last_q <= 1'b0;
+    end else begin
+      avail_q    <= avail_q + BacklogW'(we_i) - BacklogW'(buf_re);
+      inflight_q <= buf_re;
+      if (buf_re) begin
+        buf_raddr_q     <= (buf_raddr_q == BufAddrW'(BufferWords - 1)) ? '0 : buf_raddr_q + 1'b1;
+        read_word_q     <= (read_word_q == LastWord) ? '0 : read_word_q + 1'b1;
+        inflight_last_q <= read_word_q == LastWord;
+      end
+    end
+  end
+
+  gpf_ram_1r1w #(
+      .Depth(BufferWords),
+      .Width(WordW)
+  ) u_buffer (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (we_i),
+      .waddr_i(buf_waddr_q),
+      .wdata_i(wdata_i),
+      .re_i   (buf_re),
+      .raddr_i(buf_raddr_q),
+      .rdata_o(buf_rdata)
+  );
+
+  // OUTPUT REGISTER AND SKID
+  logic             pop;
+  logic             load_out;
+  logic [WordW-1:0] out_data_q;
+  logic             out_last_q;
+  logic [WordW-1:0] skid_data_q  [2];
+  logic [      1:0] skid_last_q;
+
+  logic             out_valid_d;
+  logic [WordW-1:0] out_data_d;
+  logic             out_last_d;
+  logic [      1:0] skid_count_d;
+  logic [WordW-1:0] skid_data_d  [2];
+  logic [      1:0] skid_last_d;
+
+  assign pop      = out_valid_q && tready_i;
+  assign load_out = !out_valid_q || pop;
+
+  always_comb begin
+    out_valid_d  = out_valid_q;
+    out_data_d   = out_data_q;
+    out_last_d   = out_last_q;
+    skid_count_d = skid_count_q;
+    skid_data_d  = skid_data_q;
+    skid_last_d  = skid_last_q;
+
+    if (load_out) begin
+      if (skid_count_q != '0) begin
+        out_valid_d    = 1'b1;
+        out_data_d     = skid_data_q[0];
+        out_last_d     = skid_last_q[0];
+        skid_data_d[0] = skid_data_q[1];
+        skid_last_d[0] = skid_last_q[1];
+        skid_count_d   = skid_count_q - 1'b1;
+      end else begin
+        out_valid_d = inflight_q;
+        out_data_d  = buf_rdata;
+        out_last_d  = inflight_last_q;
+      end
+    end
+
+    if (inflight_q && !(load_out && skid_count_q == '0)) begin
+      skid_data_d[skid_count_d[0]] = buf_rdata;
+      skid_last_d[skid_count_d[0]] = inflight_last_q;
+      skid_count_d                 = skid_count_d + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      out_last_q   <= 1'b0;
+      skid_count_q <= '0;
+      skid_last_q  <= '0;
+    end else begin
+      out_valid_q  <= out_valid_d;
+      out_last_q   <= out_last_d;
+      skid_count_q <= skid_count_d;
+      skid_last_q  <= skid_last_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_data_q  <= out_data_d;
+    skid_data_q <= skid_data_d;
+  end
+
+  assign tdata_o  = out_data_q;
+  assign tvalid_o = out_valid_q;
+  assign tlast_o  = out_last_q;
+
+  // CHECKS
+`ifndef SYNTHESIS
+  function automatic logic [WordIndexW-1:0] word_after(logic [WordIndexW-1:0] word,
+                                                       int unsigned step);
+    return WordIndexW'((int'(word) + step) % FrameWords);
+  endfunction
+
+  // Word positions on the lane and in the buffer, write delay, stall history
+  logic [WordIndexW-1:0] lane_word_q;
+  logic [WordIndexW-1:0] write_word_q;
+  logic [           2:0] write_line_q;
+  logic                  stalled_q;
+  logic [  BacklogW-1:0] read_words;  // read from the buffer, not yet accepted
+  int                    buffer_span;
+  logic                  inflight_on_last;
+  logic                  skid_first_on_last;
+  logic                  skid_second_on_last;
+  logic [WordIndexW-1:0] pending_word;
+
+  assign read_words = BacklogW'(inflight_q) + BacklogW'(skid_count_q) + BacklogW'(out_valid_q);
+  assign buffer_span = (int'(buf_waddr_q) + BufferWords - int'(buf_raddr_q)) % BufferWords;
+  assign inflight_on_last = word_after(lane_word_q, int'(read_words) - 1) == LastWord;
+  assign skid_first_on_last = word_after(lane_word_q, 1) == LastWord;
+  assign skid_second_on_last = word_after(lane_word_q, 2) == LastWord;
+  assign pending_word = (unwritten_i == '0) ? '0 : WordIndexW'(FrameWords - int'(unwritten_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_word_q  <= '0;
+      write_word_q <= '0;
+      write_line_q <= '0;
+      stalled_q    <= 1'b0;
+    end else begin
+      if (pop) begin
+        lane_word_q <= (lane_word_q == LastWord) ? '0 : lane_word_q + 1'b1;
+      end
+      if (we_i) begin
+        write_word_q <= (write_word_q == LastWord) ? '0 : write_word_q + 1'b1;
+      end
+      write_line_q <= {write_line_q[1:0], we_i};
+      if (tvalid_o && !tready_i) stalled_q <= 1'b1;
+    end
+  end
+`endif
+
+  `GPF_ASSERT(LaneHeld, !$past(tvalid_o && !tready_i) || (tvalid_o && tdata_o == $past(tdata_o)
+              && tlast_o == $past(tlast_o)))
+  `GPF_ASSERT(BacklogBound, backlog_i <= BacklogW'(BufferWords))
+  `GPF_ASSERT(AvailBound, avail_q <= backlog_i)
+  `GPF_ASSERT(CreditBound, (3'(out_valid_q) + 3'(skid_count_q) + 3'(inflight_q)) <= 3'(OutCredits))
+  `GPF_ASSERT(NoOverwrite, !we_i || avail_q < BacklogW'(BufferWords))
+  `GPF_ASSERT(LaneLastOnTrailer, !tvalid_o || tlast_o == (lane_word_q == LastWord))
+  `GPF_ASSERT(LaneHeaderTag, !(tvalid_o && lane_word_q == '0) || tdata_o[WordW-1-:8] == HeaderTag)
+  `GPF_ASSERT(LaneTrailerTag, !(tvalid_o && tlast_o) || tdata_o[31:24] == TrailerTag)
+
+  // Bookkeeping
+  `GPF_ASSERT(AddressRange, int'(buf_waddr_q) < BufferWords && int'(buf_raddr_q) < BufferWords)
+  `GPF_ASSERT(WordRange,
+              read_word_q <= LastWord && lane_word_q <= LastWord && write_word_q <= LastWord)
+  `GPF_ASSERT(UnwrittenRange, unwritten_i < BacklogW'(FrameWords))
+  `GPF_ASSERT(PathCount, backlog_i == avail_q + read_words + unwritten_i)
+  `GPF_ASSERT(SkidBehindOutput, skid_count_q == '0 || (out_valid_q && skid_count_q <= 2'd2))
+  `GPF_ASSERT(ReadPosition, read_word_q == word_after(lane_word_q, int'(read_words)))
+  `GPF_ASSERT(WritePosition, write_word_q == word_after(read_word_q, int'(avail_q)))
+  `GPF_ASSERT(WritePending, write_word_q == pending_word)
+  `GPF_ASSERT(ReadAddress, read_word_q == WordIndexW'(int'(buf_raddr_q) % FrameWords))
+  `GPF_ASSERT(WriteAddress, write_word_q == WordIndexW'(int'(buf_waddr_q) % FrameWords))
+  `GPF_ASSERT(BufferSpan, buffer_span == int'(avail_q) % BufferWords)
+  `GPF_ASSERT(InflightLast, !inflight_q || inflight_last_q == inflight_on_last)
+  `GPF_ASSERT(SkidFirstLast, skid_count_q == '0 || skid_last_q[0] == skid_first_on_last)
+  `GPF_ASSERT(SkidSecondLast, skid_count_q < 2'd2 || skid_last_q[1] == skid_second_on_last)
+
+  // With the lane ready since reset, every write is on the lane three cycles later.
+  `GPF_ASSERT(ReadyLaneDelay, stalled_q || tvalid_o == write_line_q[2])
+`ifndef FORMAL
+  // The formal tools do not take $isunknown.
+  `GPF_ASSERT_KNOWN(LaneControlKnown, {tvalid_o, tlast_o})
+  `GPF_ASSERT_KNOWN(LaneDataKnown, tvalid_o ? tdata_o : '0)
+`endif
+
+endmodule
