@@ -385,10 +385,16 @@ gpf_regs
      - ``halo_rx_cnt_t [NumSides-1:0]``, ``halo_cnt_t``
      - Halo counter increments of the receive units, the regionizer and the
        region store
+   * - ``jet_cfg_o``
+     - ``jet_cfg_t``
+     - Shadow of ``JET_SEED``, ``JET_CONE`` and ``JET_HT``
+   * - ``jet_cnt_i``
+     - ``jet_cnt_t``
+     - Frame counts of the jet framer
 
 The address decode works on pages (``paddr_i[11:8]``) and words
 (``paddr_i[7:2]``). The shadow words of page 0 are contiguous from 0x040 to
-0x0C4, so a word is a shadow word by its range alone. Same-shape words share
+0x0D0, so a word is a shadow word by its range alone. Same-shape words share
 one branch: the ``THR_*`` and ``PUP_THR_*`` words index ``pt_threshold`` by
 their offset from the first word of the group, in the order of
 ``pt_class_e``, and the PUPPI band and resolution tables index by the low
@@ -412,6 +418,18 @@ others, and the remaining fields are not read. Only the main framer's decision
 counts the event out of flight and releases the frozen shadow. Both framers
 decide in the same cycle, so a dropped PUPPI frame leaves ``COMMIT_BUSY`` as it
 is.
+
+The counters sit in ``gpf_regs_counters`` (``u_counters``), so that neither
+module passes about 600 lines. It holds the link, event, halo and jet counter
+banks with their own decode, reports whether an address is a counter word
+(``hit_o``) and returns its value. ``gpf_regs`` keeps the APB response, the
+decode of the control and resolution pages, the shadows and the commit token.
+It marks a counter word as mapped and read-only by ``hit_o``, feeds the
+refused accesses back as the ``APB_ERRORS`` increment and passes the clear of
+``CTRL.CNT_CLEAR`` to every bank. On the event page the event, halo and jet
+counters form one table of 32 words, so a counter read is one 32-to-1 select.
+The jet counters take 7-bit increments at the jet framer's decision, long
+after the event has left the events in flight.
 
 gpf_pf_arbiter
 ~~~~~~~~~~~~~~
@@ -1119,7 +1137,9 @@ it takes the word, so slot s is on the tap in event cycle 253 + s for a
 written and a dropped frame alike. ``tap_evt_o`` (``tap_evt_t``) holds the
 event's crossing number, link flags, vertex-missing and exchange flags,
 commit token, written bit and emitted count, and is valid with
-``tap_o.first``. With ``TapEnable`` clear both outputs are zero.
+``tap_o.first``. The emitted count and the event fields are taken at the
+decision, because the next drain and descriptor overwrite them before slot 45
+passes. With ``TapEnable`` clear both outputs are zero.
 
 gpf_jet_chain and gpf_jet_pe
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1179,17 +1199,72 @@ gpf_jet_sums
        zero after the last jet, then the two sums words
 
 The jet store has two banks because the next event's PE 0 closes in
-350, before the framer reads jet 0 of this event.
+350, before the framer reads jet 0 of this event. With ``c = 302 + 3j`` the
+close of PE j, the unit runs this schedule:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - c
+     - HT test of the jet with the event's ``ht_threshold`` and ``ht_eta``,
+       the only use of the settings here
+   * - c + 1
+     - Jet word into the store at {parity, j}, an idle word for an empty PE
+   * - c + 2
+     - HT and the HT jet count summed, table indexes formed
+   * - c + 3, c + 4
+     - Q for the cosine, then for the sine, from one table
+   * - c + 4, c + 5
+     - ``pt * Q`` on one 16x16 multiplier
+   * - c + 5, c + 6
+     - ``-SX``, then ``-SY``, on one 35-bit adder. MHX and MHY are final in
+       352 and 353
+   * - 354
+     - The CORDIC loads the vector and folds its quadrant
+   * - 355 to 366
+     - 12 iterations in one stage, one per cycle
+   * - 367 to 374
+     - Gain: the two halves of x times 39797 on the table multiplier, in
+       cycles that no jet uses, summed on the accumulator adder
+   * - 358 to 373
+     - Store reads of jets 0 to 15 from the bank of the event record
+   * - 359
+     - ``frame_start_o`` and ``frame_evt_o``
+   * - 360 to 377
+     - Words 1 to 18
+
+The CORDIC iterates in one stage, because a vector comes at most once every
+48 cycles. Twelve pipelined stages synthesized to more than twice the cells
+of the unit. The unit needs closes at least 3 cycles apart, PE 0 to 15 in
+order, and the event record after PE 15's close, and its assertions check
+all three.
 
 gpf_jet_framer
 ^^^^^^^^^^^^^^
 
-Takes the strobe, the record and the words of the sums unit, forms the
-header and trailer, computes the CRC-32 with the functions of
-``gpf_crc_pkg`` that ``gpf_framer`` also uses, and writes the 40-word output
-buffer (a ``gpf_ram_1r1w``) or drops the frame. The lane has the output
-register and skid of ``gpf_framer``. ``cnt_o`` (``jet_cnt_t``) reports the
-decision in 360 for a written and a dropped frame alike.
+In the strobe cycle (359) the framer compares the words waiting in its
+40-word buffer with the frame length, writes the header or drops the frame,
+and starts the CRC (the functions of ``gpf_crc_pkg``, which ``gpf_framer``
+also uses) with the header. Words 1 to 18 come in 360 to 377 and go into the
+CRC and, for a written frame, into the buffer. The trailer is formed in 378
+from the unclustered and lost-seed counts of the record, which the sums unit
+holds until its next strobe. With the lane ready the header is on
+``jet_tdata_o`` in 362. The first frame written after a drop carries the
+dropped flag. ``cnt_o`` carries the decision in 360 for a written and a
+dropped frame alike and is zero in other cycles. Assertions check that
+``word_valid_i`` is high exactly in 360 to 377 (``WordsOnSchedule``) and that
+the record does not change while a frame is formed (``RecordHeld``).
+
+gpf_frame_buffer
+^^^^^^^^^^^^^^^^
+
+Both framers write through ``gpf_frame_buffer``, which holds the buffer of
+2 x ``FrameWords`` words (a ``gpf_ram_1r1w``), the read side, the output
+register and the two skid entries. The framer keeps the backlog and the
+decision, and passes the backlog and the words still to be written on two
+ports that only the checks read.
 
 gpf_ram_1r1w
 ~~~~~~~~~~~~
