@@ -30,13 +30,15 @@ module gpf_jet_pe
 
   localparam int unsigned EtaDiffW = EtaW + 1;
   localparam int unsigned PhiDiffW = PhiW + 1;
-  localparam int unsigned SquareW = JetDr2W - 1;
+  localparam int unsigned NearW = JetDiffW - 2;  // magnitude bits below the clamp
+  localparam int unsigned SquareW = 2 * NearW;
+  localparam int unsigned NearDr2W = SquareW + 1;
   localparam int unsigned PtSumW = JetPtW + 1;
   localparam logic [JetPtW-1:0] PtMax = '1;
 
-  `GPF_ASSERT_INIT(ClampFitsDiff, JetDiffClamp < 2 ** (JetDiffW - 1))
-  `GPF_ASSERT_INIT(SquareFits, JetDiffClamp * JetDiffClamp < 2 ** SquareW)
+  `GPF_ASSERT_INIT(ClampIsPowerOfTwo, JetDiffClamp == 2 ** NearW)
   `GPF_ASSERT_INIT(ClampAboveCone, JetDiffClamp * JetDiffClamp >= 2 ** Dr2W)
+  `GPF_ASSERT_INIT(NearFitsDr2, NearDr2W <= JetDr2W)
 
   // SETTINGS
   // Each element keeps the settings of the event in its stages and hands
@@ -69,11 +71,15 @@ module gpf_jet_pe
 
   assign seeding = cand_active_i & cand_valid_i & !seeded_q & cand_pt_i >= seed_threshold;
 
+  // A difference of 256 or more clamps to a square of 65536, above every
+  // cone_dr2, so such a pair is far and the others are squared from 8-bit
+  // magnitudes. The take is the same as with the clamped dR2.
   logic signed [EtaDiffW-1:0] eta_diff;
   logic signed [PhiDiffW-1:0] phi_diff;
   logic signed [PhiDiffW-1:0] phi_wrapped;
-  logic signed [JetDiffW-1:0] eta_clamped;
-  logic signed [JetDiffW-1:0] phi_clamped;
+  logic [EtaDiffW-1:0] eta_mag;
+  logic [PhiDiffW-1:0] phi_mag;
+  logic far;
 
   assign eta_diff = EtaDiffW'(cand_eta_i) - EtaDiffW'(seed_eta_q);
   assign phi_diff = PhiDiffW'(cand_phi_i) - PhiDiffW'(seed_phi_q);
@@ -84,14 +90,9 @@ module gpf_jet_pe
     else if (phi_diff < -PhiDiffW'(PhiHalfTurn)) phi_wrapped = phi_diff + PhiDiffW'(PhiTurn);
   end
 
-  always_comb begin
-    eta_clamped = JetDiffW'(eta_diff);
-    if (eta_diff > EtaDiffW'(JetDiffClamp)) eta_clamped = JetDiffW'(JetDiffClamp);
-    else if (eta_diff < -EtaDiffW'(JetDiffClamp)) eta_clamped = -JetDiffW'(JetDiffClamp);
-    phi_clamped = JetDiffW'(phi_wrapped);
-    if (phi_wrapped > PhiDiffW'(JetDiffClamp)) phi_clamped = JetDiffW'(JetDiffClamp);
-    else if (phi_wrapped < -PhiDiffW'(JetDiffClamp)) phi_clamped = -JetDiffW'(JetDiffClamp);
-  end
+  assign eta_mag = eta_diff < 0 ? EtaDiffW'(-eta_diff) : EtaDiffW'(eta_diff);
+  assign phi_mag = phi_wrapped < 0 ? PhiDiffW'(-phi_wrapped) : PhiDiffW'(phi_wrapped);
+  assign far = eta_mag[EtaDiffW-1:NearW] != '0 || phi_mag[PhiDiffW-1:NearW] != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,8 +116,9 @@ module gpf_jet_pe
   logic [OutPtW-1:0] diff_pt_q;
   logic signed [EtaW-1:0] diff_eta_q;
   logic signed [PhiW-1:0] diff_phi_q;
-  logic signed [JetDiffW-1:0] diff_deta_q;
-  logic signed [JetDiffW-1:0] diff_dphi_q;
+  logic diff_far_q;
+  logic [NearW-1:0] diff_eta_mag_q;
+  logic [NearW-1:0] diff_phi_mag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,14 +137,28 @@ module gpf_jet_pe
   end
 
   always_ff @(posedge clk_i) begin
-    diff_pt_q   <= cand_pt_i;
-    diff_eta_q  <= cand_eta_i;
-    diff_phi_q  <= cand_phi_i;
-    diff_deta_q <= eta_clamped;
-    diff_dphi_q <= phi_clamped;
+    diff_pt_q      <= cand_pt_i;
+    diff_eta_q     <= cand_eta_i;
+    diff_phi_q     <= cand_phi_i;
+    diff_far_q     <= far;
+    diff_eta_mag_q <= eta_mag[NearW-1:0];
+    diff_phi_mag_q <= phi_mag[NearW-1:0];
   end
 
   // SQUARE STAGE
+  // A square takes half of a multiplier's partial products.
+  function automatic logic [SquareW-1:0] square(logic [NearW-1:0] value);
+    logic [SquareW-1:0] sum;
+    sum = '0;
+    for (int i = 0; i < NearW; i++) begin
+      sum = sum + (SquareW'(value[i]) << (2 * i));
+      for (int k = i + 1; k < NearW; k++) begin
+        sum = sum + (SquareW'(value[i] & value[k]) << (i + k + 1));
+      end
+    end
+    return sum;
+  endfunction
+
   logic square_active_q;
   logic square_first_q;
   logic square_last_q;
@@ -151,6 +167,7 @@ module gpf_jet_pe
   logic [OutPtW-1:0] square_pt_q;
   logic signed [EtaW-1:0] square_eta_q;
   logic signed [PhiW-1:0] square_phi_q;
+  logic square_far_q;
   logic [SquareW-1:0] square_eta_sq_q;
   logic [SquareW-1:0] square_phi_sq_q;
 
@@ -174,16 +191,17 @@ module gpf_jet_pe
     square_pt_q     <= diff_pt_q;
     square_eta_q    <= diff_eta_q;
     square_phi_q    <= diff_phi_q;
-    square_eta_sq_q <= SquareW'(diff_deta_q * diff_deta_q);
-    square_phi_sq_q <= SquareW'(diff_dphi_q * diff_dphi_q);
+    square_far_q    <= diff_far_q;
+    square_eta_sq_q <= square(diff_eta_mag_q);
+    square_phi_sq_q <= square(diff_phi_mag_q);
   end
 
   // CONE STAGE
-  logic [JetDr2W-1:0] dr2;
+  logic [NearDr2W-1:0] dr2;
   logic take;
 
-  assign dr2  = JetDr2W'(square_eta_sq_q) + JetDr2W'(square_phi_sq_q);
-  assign take = square_compare_q & dr2 <= JetDr2W'(cone_dr2_o);
+  assign dr2  = NearDr2W'(square_eta_sq_q) + NearDr2W'(square_phi_sq_q);
+  assign take = square_compare_q & !square_far_q & dr2 <= NearDr2W'(cone_dr2_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,7 +225,7 @@ module gpf_jet_pe
 
   // RUNNING JET
   // The seed loads the jet in the seed stage and members add in the cone
-  // stage. Both never meet in one cycle, because a slot two behind the seed
+  // stage. The two never meet in one cycle, because a slot two behind the seed
   // passed while the element was empty and is not compared.
   logic [JetPtW-1:0] pt_q;
   logic [JetCountW-1:0] count_q;
@@ -291,8 +309,6 @@ module gpf_jet_pe
   ) <= JetDr2W'(cone_dr2_o);
 `endif
 
-  `GPF_ASSERT(TakeInCone, !square_valid_q || take == (square_compare_q && in_cone), clk_i,
-              check_rst_n)
   `GPF_ASSERT(SeedNotWithTake, !(seeding && take), clk_i, check_rst_n)
   `GPF_ASSERT(TakeNeedsSeed, !take || seeded_q, clk_i, check_rst_n)
   `GPF_ASSERT(CloseBeforeNextEvent, !close || !cand_active_i, clk_i, check_rst_n)
@@ -300,8 +316,12 @@ module gpf_jet_pe
   `GPF_ASSERT(EmptyHoldsNothing, seeded_q || (pt_q == '0 && count_q == '0 && !saturated_q), clk_i,
               check_rst_n)
 
-  // The formal tools do not take $isunknown
+  // The formal tools do not take $isunknown. The cone task of the proof
+  // compares dr2 with the spec instead of TakeInCone, which would make every
+  // task prove two square circuits equal.
 `ifndef FORMAL
+  `GPF_ASSERT(TakeInCone, !square_valid_q || take == (square_compare_q && in_cone), clk_i,
+              check_rst_n)
   `GPF_ASSERT_KNOWN(SeedingKnown, seeding, clk_i, check_rst_n)
   `GPF_ASSERT_KNOWN(TakeKnown, take, clk_i, check_rst_n)
   `GPF_ASSERT_KNOWN(CloseKnown, close, clk_i, check_rst_n)
