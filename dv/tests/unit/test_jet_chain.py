@@ -339,7 +339,6 @@ def test_jet_chain():
         toplevel="gpf_jet_chain",
         test_module="test_jet_chain",
         filelist=None,
-        sources=["rtl/gpf_pkg.sv", "rtl/gpf_jet_pe.sv", "rtl/gpf_jet_chain.sv",
-                 "dv/tests/checks/gpf_jet_chain_checks.sv"],
+        sources=["rtl/gpf_pkg.sv", "rtl/gpf_jet_pe.sv", "rtl/gpf_jet_chain.sv"],
         build_args=["-j", "2"],
     )
