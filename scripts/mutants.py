@@ -62,6 +62,13 @@ UNIT_TESTS = {
     "rtl/gpf_sorter.sv": "dv/tests/unit/test_sorter.py",
     "rtl/gpf_framer.sv": "dv/tests/unit/test_framer.py",
     "rtl/gpf_crc_pkg.sv": "dv/tests/unit/test_framer.py",
+    "rtl/gpf_frame_buffer.sv": "dv/tests/unit/test_jet_framer.py",
+    "rtl/gpf_jet_framer.sv": "dv/tests/unit/test_jet_framer.py",
+    "rtl/gpf_jet_pe.sv": "dv/tests/unit/test_jet_chain.py",
+    "rtl/gpf_jet_chain.sv": "dv/tests/unit/test_jet_chain.py",
+    "rtl/gpf_jet_sums.sv": "dv/tests/unit/test_jet_sums.py",
+    "rtl/gpf_jet_cordic.sv": "dv/tests/unit/test_jet_sums.py",
+    "rtl/gpf_regs_counters.sv": "dv/tests/unit/test_regs.py",
     "rtl/gpf_cand_store.sv": "dv/tests/unit/test_cand_store.py",
     "rtl/gpf_had_linker_pe.sv": "dv/tests/unit/test_had_linker_pe.py",
     "rtl/gpf_had_linker.sv": "dv/tests/unit/test_had_linker.py",
@@ -96,9 +103,22 @@ def mutable_lines(path):
     lines = path.read_text().splitlines()
     result = []
     depth = 0
+    checks_depth = 0
     for number, text in enumerate(lines, start=1):
         stripped = text.strip()
         code = stripped.split("//")[0]
+
+        # Code kept out of synthesis is checker code, where a fault tests the
+        # checker and not the design
+        if checks_depth:
+            if code.startswith(("`ifdef", "`ifndef")):
+                checks_depth += 1
+            elif code.startswith("`endif"):
+                checks_depth -= 1
+            continue
+        if code.startswith("`ifndef SYNTHESIS"):
+            checks_depth = 1
+            continue
 
         # Assertion macros and properties are checks, not logic
         if depth or re.search(r"`GPF_(ASSERT|COVER)|\bassert\b|\bproperty\b", code):
