@@ -418,3 +418,65 @@ ring (``test_top_ring``).
        the reset synchronizer wrapper.
      - ``test_top_ring`` ``ring_neighbour_reset_mid_event``,
        ``test_top_halo`` ``halo_active_cut_short``
+
+Seeded-cone jets and missing HT
+-------------------------------
+
+The plan for the jet lane was reviewed in the same way before its RTL, which
+added J1 to J4. The test names are those of the jet lane's top-level tests
+(``test_top_jet``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - J1
+     - A seed element with two stages puts the squares, the sum, the compare,
+       the take and the pt add in one stage, about 3.2 to 3.7 ns at the slow
+       corner. A third stage breaks the planned forward of a new seed: a
+       candidate seeds element 0 in its third stage while the next candidate,
+       0.1 away, was already compared with the empty element, so two jets sit
+       0.1 apart.
+     - high
+     - Seeding is decided in the element's first stage from its empty flag,
+       the slot's valid bit and the seed threshold, so the seed is stored
+       before the next candidate's differences are formed. The cone test
+       takes three stages.
+     - ``test_top_jet`` ``seed_then_join`` (two candidates on consecutive
+       slots within one cone with the element empty, and one jet of 46
+       constituents), the chain proof (``make formal``, ``jet_chain_prove``),
+       the layout of ``gpf_jet_chain``
+   * - J2
+     - With the jet header after the next event's first closes, a framer that
+       reads the elements' outputs writes event k+1's jet 0 into frame k.
+     - medium
+     - The sums unit writes each jet into a jet store as it closes, and the
+       framer's words come from the store. The store has two banks by event
+       parity, because a single bank is rewritten by the next event's element
+       0 in event cycle 350, before the frame reads its jet 0.
+     - ``test_top_jet`` ``back_to_back_occupancy`` (16-jet events back to
+       back), ``jet_full_occupancy_1000``
+   * - J3
+     - A 40-word buffer in flops with a 40-to-1 read multiplexer and a cosine
+       and sine table over 1,440 phi values do not fit the first cell budget.
+     - low
+     - The jet buffer and the jet store go on 64x64 register-file macros, and
+       the table is a quarter wave of 361 entries read once for the cosine and
+       once for the sine.
+     - ``make synth`` and the layouts of ``gpf_jet_sums`` and
+       ``gpf_jet_framer``
+   * - J4
+     - The serializer holds the main lane, so main frame k-1 is dropped and
+       main frame k sets its dropped flag. A jet header that copies the main
+       frame's flags then changes with backpressure on another lane.
+     - medium
+     - The jet header carries the event flags of the PUPPI header (link
+       flags, vertex missing, exchange sides) and its own dropped flag, never
+       another lane's.
+     - ``test_top_jet`` ``main_lane_stalls_jet_unaffected``,
+       ``all_lanes_stall``, ``jet_lane_stalls_drop_frames``
