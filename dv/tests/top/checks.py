@@ -1,3 +1,4 @@
+import math
 import zlib
 from collections import Counter
 from dataclasses import dataclass
@@ -10,18 +11,27 @@ FRAME_WORDS = 48
 SLOTS = 46
 HEADER_TAG = 0xA5
 TRAILER_TAG = 0x5A
+LATENCY = 256
 LATENCY_LIMIT = 320
+EVENT_CYCLES = 48
+
+JET_FRAME_WORDS = 20
+JET_SLOTS = 16
+JET_LATENCY = 364
+JET_PT_MAX = 0xFFFF
+MHT_MAX = (1 << 20) - 1
+EMPTY_MHT_PHI = 399  # MHT phi of an event without HT jets
 
 
 @dataclass(frozen=True)
 class Lane:
-    """One output lane: its port prefix, tags, and where its results sit.
+    """One output lane: its port prefix, tags, frame length, latency, and where its results sit.
 
     The segment keeps the lane's transfers in the attribute named like the
-    prefix (segment.out, segment.pup) and its stalled cycles in
-    <prefix>_stalls. The model keeps the lane's frames in result.frames or
-    result.pup_frames and, per event, words, emitted and dropped with the
-    field prefix in front (event.pup_words, event.pup_dropped).
+    prefix (segment.out, segment.pup, segment.jet) and its stalled cycles in
+    <prefix>_stalls. The model keeps the lane's frames in result.frames,
+    result.pup_frames or result.jet_frames and, per event, words, emitted and
+    dropped with the field prefix in front (event.jet_words, event.jet_dropped).
     """
 
     prefix: str
@@ -29,6 +39,10 @@ class Lane:
     header_tag: int
     trailer_tag: int
     field_prefix: str
+    frame_words: int = FRAME_WORDS
+    latency: int = LATENCY
+    latency_limit: int | None = LATENCY_LIMIT
+    header_attr: str = "header_cycle"
 
     def transfers(self, segment):
         return getattr(segment, self.prefix)
@@ -48,13 +62,20 @@ class Lane:
     def dropped(self, event):
         return getattr(event, f"{self.field_prefix}dropped")
 
+    def header_cycle(self, event):
+        return getattr(event, self.header_attr)
+
 
 OUT = Lane("out", "frame", HEADER_TAG, TRAILER_TAG, "")
 PUP = Lane("pup", "PUPPI frame", 0xC3, 0x3C, "pup_")
-LANES = (OUT, PUP)
+JET = Lane("jet", "jet frame", 0x96, 0x69, "jet_", JET_FRAME_WORDS, JET_LATENCY, None, "jet_header_cycle")
+LANES = (OUT, PUP, JET)
+CANDIDATE_LANES = (OUT, PUP)
 
 # Header fields that the PUPPI frame shares with the main frame of the event
 SHARED_HEADER = 0xFFF | 0x7F << 16 | 0xFFFFF << 32 | 1 << 52 | 0x3 << 54
+# Header fields of the jet frame taken from the PUPPI frame, its emitted count included
+JET_SHARED_HEADER = 0xFFF | 0x7F << 24 | 0xFFFFF << 32 | 1 << 52 | 0x3 << 54
 HALO_FLAG_BITS = {"minus": 54, "plus": 55}
 HALO_ACTIVE_CYCLES = 40
 PUP_THRESHOLD = {0: "pup_thr_neutral", 1: "pup_thr_photon", 2: "pup_thr_hadron", 3: "pup_thr_hadron",
@@ -151,18 +172,18 @@ def frame_problems(words, lane=OUT):
     return problems
 
 
-def split_frames(transfers, errors, final):
+def split_frames(transfers, errors, final, frame_words=FRAME_WORDS):
     """Group lane transfers into frames at tlast."""
     frames, current = [], []
     for cycle, data, last in transfers:
         current.append((cycle, data))
         if last:
-            if len(current) != FRAME_WORDS:
+            if len(current) != frame_words:
                 errors(f"tlast on word {len(current) - 1} of a frame at cycle {cycle}")
             frames.append(current)
             current = []
-        elif len(current) == FRAME_WORDS:
-            errors(f"no tlast on word 47 at cycle {cycle}")
+        elif len(current) == frame_words:
+            errors(f"no tlast on word {frame_words - 1} at cycle {cycle}")
             frames.append(current)
             current = []
     if current and final:
@@ -215,6 +236,172 @@ def model_index_problems(event, lane=OUT):
     return []
 
 
+# JET FRAME FIELDS
+
+def jet_header_fields(word):
+    return {
+        "bx": word & 0xFFF,
+        "jets": (word >> 16) & 0x1F,
+        "lost_seed": (word >> 23) & 1,
+        "emitted": (word >> 24) & 0x7F,
+        "flags": (word >> 32) & 0xFFFFF,
+        "vertex_missing": (word >> 52) & 1,
+        "dropped": (word >> 53) & 1,
+        "tag": word >> 56,
+    }
+
+
+def jet_word_fields(word):
+    return {
+        "pt": word & 0xFFFF,
+        "eta": _signed((word >> 16) & 0xFFF, 12),
+        "phi": _signed((word >> 28) & 0x7FF, 11),
+        "count": (word >> 39) & 0x3F,
+        "saturated": (word >> 45) & 1,
+        "ht": (word >> 46) & 1,
+    }
+
+
+def jet_sums_fields(first, second):
+    return {
+        "ht": first & 0xFFFFF,
+        "mht": (first >> 20) & 0xFFFFF,
+        "mht_phi": _signed((first >> 40) & 0x7FF, 11),
+        "ht_jets": (first >> 51) & 0x1F,
+        "mhx": _signed(second & 0xFFFF_FFFF, 32),
+        "mhy": _signed(second >> 32, 32),
+    }
+
+
+def jet_trailer_fields(word):
+    return {
+        "unclustered": word & 0xFF,
+        "lost_seeds": (word >> 8) & 0xFF,
+        "tag": (word >> 24) & 0xFF,
+        "crc": word >> 32,
+    }
+
+
+def jet_frame_crc(words):
+    data = b"".join(word.to_bytes(8, "little") for word in words[:JET_FRAME_WORDS - 1])
+    return zlib.crc32(data + (words[JET_FRAME_WORDS - 1] & 0xFFFF_FFFF).to_bytes(4, "little"))
+
+
+# Quarter-wave table, rounded half away from zero
+QUARTER_WAVE = [math.floor(abs(16384 * math.cos(n * math.pi / 720)) + 0.5) for n in range(361)]
+
+
+def jet_trig(phi):
+    """Cosine and sine of a jet phi in 1/16384."""
+    magnitude = abs(phi)
+    cosine = QUARTER_WAVE[magnitude] if magnitude <= 360 else -QUARTER_WAVE[720 - magnitude]
+    sine = QUARTER_WAVE[abs(360 - magnitude)]
+    return cosine, -sine if phi < 0 else sine
+
+
+def jet_sums_problems(jets, sums):
+    """HT, the HT jet count and MHX, MHY from the jet words, and the CORDIC outputs against floating point."""
+    problems = []
+    ht_jets = [jet for jet in jets if jet["ht"]]
+    if sums["ht_jets"] != len(ht_jets):
+        problems.append(f"{sums['ht_jets']} HT jets in the sums word, {len(ht_jets)} jet words with the ht bit")
+    ht = sum(jet["pt"] for jet in ht_jets)
+    if sums["ht"] != ht:
+        problems.append(f"HT {sums['ht']}, the HT jets add up to {ht}")
+
+    sx = sum(jet["pt"] * jet_trig(jet["phi"])[0] for jet in ht_jets)
+    sy = sum(jet["pt"] * jet_trig(jet["phi"])[1] for jet in ht_jets)
+    mhx, mhy = (-sx) >> 6, (-sy) >> 6
+    if (sums["mhx"], sums["mhy"]) != (mhx, mhy):
+        problems.append(f"MHX, MHY ({sums['mhx']}, {sums['mhy']}), the HT jets give ({mhx}, {mhy})")
+    if mhx == 0 and mhy == 0:
+        if (sums["mht"], sums["mht_phi"]) != (0, EMPTY_MHT_PHI):
+            problems.append(f"MHT {sums['mht']} phi {sums['mht_phi']} for MHX = MHY = 0")
+        return problems
+
+    # Twelve CORDIC steps leave well under one unit of error in both outputs
+    magnitude = math.hypot(sums["mhx"], sums["mhy"]) / 256
+    if abs(sums["mht"] - min(magnitude, MHT_MAX)) > 1 + magnitude / 1024:
+        problems.append(f"MHT {sums['mht']}, |(MHX, MHY)| / 256 is {magnitude:.2f}")
+    if magnitude >= 16:
+        angle = math.atan2(sums["mhy"], sums["mhx"]) * 720 / math.pi
+        error = (sums["mht_phi"] - angle + 720) % 1440 - 720
+        if abs(error) > 2:
+            problems.append(f"MHT phi {sums['mht_phi']}, atan2 gives {angle:.2f}")
+    return problems
+
+
+def jet_frame_problems(words):
+    """Spec rules every jet frame must meet on its own, without the model."""
+    if len(words) != JET_FRAME_WORDS:
+        return [f"jet frame of {len(words)} words"]
+    problems = []
+    header = jet_header_fields(words[0])
+    trailer = jet_trailer_fields(words[-1])
+
+    # HEADER AND TRAILER
+    if header["tag"] != JET.header_tag:
+        problems.append(f"header tag 0x{header['tag']:02x}")
+    if words[0] & (0xF << 12 | 0x3 << 21 | 1 << 31):
+        problems.append("header reserved bits set")
+    if trailer["tag"] != JET.trailer_tag:
+        problems.append(f"trailer tag 0x{trailer['tag']:02x}")
+    if words[-1] & (0xFF << 16):
+        problems.append("trailer reserved bits set")
+    if words[17] >> 56:
+        problems.append("sums word 0 reserved bits set")
+    crc = jet_frame_crc(words)
+    if trailer["crc"] != crc:
+        problems.append(f"CRC 0x{trailer['crc']:08x}, computed 0x{crc:08x}")
+
+    # JET WORDS
+    count = header["jets"]
+    if count > JET_SLOTS:
+        problems.append(f"jet count {count} > {JET_SLOTS}")
+        count = JET_SLOTS
+    jets = []
+    for index, word in enumerate(words[1:1 + JET_SLOTS]):
+        if index >= count:
+            if word:
+                problems.append(f"idle jet slot {index + 1} is 0x{word:016x}")
+            continue
+        fields = jet_word_fields(word)
+        jets.append(fields)
+        if word >> 47:
+            problems.append(f"jet slot {index + 1} reserved bits set")
+        if not 1 <= fields["count"] <= SLOTS:
+            problems.append(f"jet slot {index + 1} count {fields['count']}")
+        if not -720 <= fields["phi"] < 720:
+            problems.append(f"jet slot {index + 1} phi {fields['phi']} outside [-720, 720)")
+        if fields["saturated"] and fields["pt"] != JET_PT_MAX:
+            problems.append(f"jet slot {index + 1} saturated with pt {fields['pt']}")
+
+    # CONSERVATION
+    constituents = sum(jet["count"] for jet in jets)
+    if constituents + trailer["unclustered"] != header["emitted"]:
+        problems.append(f"jet constituents {constituents} + unclustered {trailer['unclustered']} != "
+                        f"PUPPI emitted {header['emitted']}")
+    if header["emitted"] > SLOTS:
+        problems.append(f"PUPPI emitted {header['emitted']} > {SLOTS}")
+    if header["lost_seed"] != int(trailer["lost_seeds"] > 0):
+        problems.append(f"lost-seed flag {header['lost_seed']} with {trailer['lost_seeds']} lost seeds")
+    if trailer["lost_seeds"] > trailer["unclustered"]:
+        problems.append(f"{trailer['lost_seeds']} lost seeds but {trailer['unclustered']} unclustered")
+    if trailer["lost_seeds"] and count != JET_SLOTS:
+        problems.append(f"{trailer['lost_seeds']} lost seeds with only {count} jets")
+
+    # SUMS
+    sums = jet_sums_fields(words[17], words[18])
+    if not -720 <= sums["mht_phi"] < 720:
+        problems.append(f"MHT phi {sums['mht_phi']} outside [-720, 720)")
+    problems += jet_sums_problems(jets, sums)
+    return problems
+
+
+def lane_frame_problems(words, lane):
+    return jet_frame_problems(words) if lane is JET else frame_problems(words, lane)
+
+
 # SEGMENT CHECKS
 
 def check_segment(segment, result, final, lane_ready, errors, lane=OUT):
@@ -224,11 +411,11 @@ def check_segment(segment, result, final, lane_ready, errors, lane=OUT):
     with nominal transfers and the latency and cadence can be checked.
     """
     name = lane.label
-    frames, partial = split_frames(lane.transfers(segment), errors, final)
+    frames, partial = split_frames(lane.transfers(segment), errors, final, lane.frame_words)
     observed = [[data for _, data in frame] for frame in frames]
 
     for number, words in enumerate(observed):
-        for problem in frame_problems(words, lane):
+        for problem in lane_frame_problems(words, lane):
             errors(f"{name} {number} (cycle {frames[number][0][0]}): {problem}")
 
     # BIT-EXACT AGAINST THE MODEL
@@ -239,10 +426,11 @@ def check_segment(segment, result, final, lane_ready, errors, lane=OUT):
         errors(f"{len(observed)} {name}s observed before reset, model writes only {len(expected)}")
     for number, (got, want) in enumerate(zip(observed, expected)):
         if got != want:
-            bad = [index for index in range(FRAME_WORDS) if index >= len(got) or got[index] != want[index]]
+            bad = [index for index in range(lane.frame_words) if index >= len(got) or got[index] != want[index]]
             index = bad[0]
+            seen = f"0x{got[index]:016x}" if index < len(got) else "missing"
             errors(f"{name} {number} differs from the model in {len(bad)} word(s), first word {index}: "
-                   f"0x{got[index]:016x}, model 0x{want[index]:016x}")
+                   f"{seen}, model 0x{want[index]:016x}")
     if partial and len(expected) > len(observed):
         want = expected[len(observed)]
         if [data for _, data in partial] != want[:len(partial)]:
@@ -251,9 +439,10 @@ def check_segment(segment, result, final, lane_ready, errors, lane=OUT):
     written = [event for event in result.events if lane.words(event) is not None]
     if [list(lane.words(event)) for event in written] != expected:
         errors(f"model {name}s and model events disagree")
-    for event in written:
-        for problem in model_index_problems(event, lane):
-            errors(f"model event at phase 0 {event.phase0}, {name}: {problem}")
+    if lane in CANDIDATE_LANES:
+        for event in written:
+            for problem in model_index_problems(event, lane):
+                errors(f"model event at phase 0 {event.phase0}, {name}: {problem}")
 
     # LATENCY AND CADENCE
     latencies, gaps = [], []
@@ -264,16 +453,16 @@ def check_segment(segment, result, final, lane_ready, errors, lane=OUT):
                 errors(f"{name} {number} words not on consecutive cycles with the lane ready")
             latency = cycles[0] - event.phase0
             latencies.append(latency)
-            if cycles[0] != event.header_cycle:
-                errors(f"{name} {number} header at cycle {cycles[0]}, expected {event.header_cycle} "
-                       f"(phase 0 at {event.phase0})")
+            if cycles[0] != lane.header_cycle(event) or latency != lane.latency:
+                errors(f"{name} {number} header at cycle {cycles[0]}, expected {lane.header_cycle(event)} "
+                       f"(phase 0 at {event.phase0}, latency {lane.latency})")
         if len(set(latencies)) > 1:
             errors(f"{name} latency varies between events: {sorted(set(latencies))}")
-        if latencies and max(latencies) > LATENCY_LIMIT:
-            errors(f"{name} latency {max(latencies)} above the limit of {LATENCY_LIMIT}")
+        if latencies and lane.latency_limit is not None and max(latencies) > lane.latency_limit:
+            errors(f"{name} latency {max(latencies)} above the limit of {lane.latency_limit}")
         starts = [frame[0][0] for frame in frames]
         gaps = [b - a for a, b in zip(starts, starts[1:])]
-        if gaps and min(gaps) < FRAME_WORDS:
+        if gaps and min(gaps) < EVENT_CYCLES:
             errors(f"two {name}s {min(gaps)} cycles apart")
 
     cadence = Counter(gaps).most_common(1)[0][0] if gaps else None
@@ -292,7 +481,7 @@ def check_segment(segment, result, final, lane_ready, errors, lane=OUT):
 def paired_frames(segment, result, lane):
     """Observed frames of the lane by the phase 0 of the model event written in the same place."""
     problems = []
-    frames, _ = split_frames(lane.transfers(segment), problems.append, final=False)
+    frames, _ = split_frames(lane.transfers(segment), problems.append, False, lane.frame_words)
     written = [event for event in result.events if lane.words(event) is not None]
     return {event.phase0: (event, [data for _, data in frame]) for event, frame in zip(written, frames)}
 
@@ -316,7 +505,7 @@ def pup_word_problems(word, config):
 
 
 def check_pairing(segment, result, errors):
-    """Header fields shared by the two frames of an event, and the PUPPI selection on every PUPPI word."""
+    """Header fields shared by the frames of an event, and the PUPPI selection on every PUPPI word."""
     main = paired_frames(segment, result, OUT)
     pup = paired_frames(segment, result, PUP)
     for phase0, (event, words) in pup.items():
@@ -330,15 +519,69 @@ def check_pairing(segment, result, errors):
                 errors(f"PUPPI header 0x{header:016x} and main header 0x{other:016x} of phase 0 {phase0} "
                        "differ in crossing, built count or flags")
 
+    # The jet header takes its fields from the PUPPI frame, or from the main frame when the PUPPI frame was dropped
+    for phase0, (event, words) in paired_frames(segment, result, JET).items():
+        header = words[0]
+        if phase0 in pup:
+            other, mask, label = pup[phase0][1][0], JET_SHARED_HEADER, "PUPPI"
+        elif phase0 in main:
+            other, mask, label = main[phase0][1][0], JET_SHARED_HEADER & SHARED_HEADER, "main"
+        else:
+            continue
+        if header & mask != other & mask:
+            errors(f"jet header 0x{header:016x} and {label} header 0x{other:016x} of phase 0 {phase0} "
+                   "differ in crossing, PUPPI emitted count or flags")
 
-def check_lanes(segment, result, final, out_ready, pup_ready, errors):
-    """Both lanes against the model and each other, with the main lane's report and the PUPPI lane's under pup_."""
+
+def check_jet_textbook(segment, result, errors):
+    """Every event's jets against the textbook loop, on the observed PUPPI slots where the lane carried them.
+
+    An observed jet frame is checked on its own words. An event whose jet
+    frame was dropped or not decided is checked on the model's jets, so the
+    loop runs on every event of the segment.
+    """
+    try:
+        from gpf_model import textbook
+    except ImportError as error:
+        errors(f"textbook jet check cannot run: {error}")
+        return 0
+    pup = paired_frames(segment, result, PUP)
+    jets = paired_frames(segment, result, JET)
+    checked = 0
+    for event in result.events:
+        if event.phase0 in jets:
+            words = jets[event.phase0][1]
+            if event.phase0 in pup:
+                pup_words = pup[event.phase0][1]
+                slots, emitted = pup_words[1:1 + SLOTS], min(header_fields(pup_words[0])["emitted"], SLOTS)
+            else:
+                slots, emitted = event.pup_emitted_words, event.pup_emitted
+            problems = textbook.check_jet_frame(words, slots, emitted, event.config)
+            where = "jet frame"
+        else:
+            problems = textbook.check_jets_against_textbook(event)
+            where = "model jets"
+        checked += 1
+        for problem in problems:
+            errors(f"{where} of phase 0 {event.phase0} against the textbook loop: {problem}")
+    return checked
+
+
+def check_lanes(segment, result, final, out_ready, pup_ready, errors, jet_ready=True):
+    """Every lane against the model and each other.
+
+    The report is the main lane's, with the PUPPI lane's figures under pup_
+    and the jet lane's under jet_.
+    """
     report = check_segment(segment, result, final, out_ready, errors, OUT)
     pup_report = check_segment(segment, result, final, pup_ready, errors, PUP)
+    jet_report = check_segment(segment, result, final, jet_ready, errors, JET)
     check_pairing(segment, result, errors)
-    for key in ("frames", "dropped", "latency", "cadence"):
-        report[f"pup_{key}"] = pup_report[key]
-    report["pup_stalls"] = pup_report["out_stalls"]
+    report["textbook_events"] = check_jet_textbook(segment, result, errors)
+    for prefix, lane_report in (("pup", pup_report), ("jet", jet_report)):
+        for key in ("frames", "dropped", "latency", "cadence"):
+            report[f"{prefix}_{key}"] = lane_report[key]
+        report[f"{prefix}_stalls"] = lane_report["out_stalls"]
     return report
 
 
@@ -394,7 +637,7 @@ def describe_halo(beat):
 
 
 def check_halo(segment, result, errors):
-    """The output group against the model's halo_out, its runs, and the exchange flags of both lanes' frames."""
+    """The output group against the model's halo_out, its runs, and the exchange flags of every lane's frames."""
     model = getattr(result, "halo_out", None)
     if model is None:
         errors("model gives no halo_out")
@@ -419,7 +662,7 @@ def check_halo(segment, result, errors):
         if length != HALO_ACTIVE_CYCLES and start + length - 1 < last:
             errors(f"halo_active_o high for {length} cycles from cycle {start}")
 
-    # FLAGS IN BOTH LANES
+    # FLAGS IN EVERY LANE
     for lane in LANES:
         for phase0, (event, words) in paired_frames(segment, result, lane).items():
             flags = getattr(event, "halo_flags", None)
@@ -458,9 +701,9 @@ def class_of(pid):
 
 
 def observed_frames(segment, lane=OUT):
-    """Complete frames carried by the lane (OUT or PUP) in one segment, as word lists."""
+    """Complete frames carried by the lane (OUT, PUP or JET) in one segment, as word lists."""
     problems = []
-    frames, _ = split_frames(lane.transfers(segment), problems.append, final=False)
+    frames, _ = split_frames(lane.transfers(segment), problems.append, False, lane.frame_words)
     return [[data for _, data in frame] for frame in frames]
 
 

@@ -19,9 +19,10 @@ LINKS = ["trk", "had", "em", "mu"]
 HALO_SIDES = ["minus", "plus"]
 # The exchange output group has no handshake, so every one of its bits is a control output here
 HALO_OUTPUTS = ["halo_active_o", "halo_bx_o"] + [f"halo_{link}_{kind}_o" for link in LINKS for kind in ("valid", "data")]
-CONTROL_OUTPUTS = ["trk_tready_o", "had_tready_o", "em_tready_o", "mu_tready_o", "out_tvalid_o",
-                   "out_tlast_o", "pup_tvalid_o", "pup_tlast_o", "pready_o", "pslverr_o"] + HALO_OUTPUTS
-LANES = ["out", "pup"]  # the main and the PUPPI lane
+LANES = ["out", "pup", "jet"]  # the main, the PUPPI and the jet lane
+CONTROL_OUTPUTS = ["trk_tready_o", "had_tready_o", "em_tready_o", "mu_tready_o", "pready_o", "pslverr_o"]
+CONTROL_OUTPUTS += [f"{lane}_{port}" for lane in LANES for port in ("tvalid_o", "tlast_o")] + HALO_OUTPUTS
+RESET_CYCLES = 4
 
 
 def unknown(signal):
@@ -51,15 +52,22 @@ async def controls_known_after_reset(dut):
     await Timer(1, "ns")
     start_clock(dut.clk_i)
 
-    for _ in range(4):
+    # Every lane's tvalid must be known and low from the first edge in reset on
+    for cycle in range(RESET_CYCLES):
         await RisingEdge(dut.clk_i)
-    await FallingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        high = [f"{lane}_tvalid_o ({getattr(dut, f'{lane}_tvalid_o').value})" for lane in LANES
+                if str(getattr(dut, f"{lane}_tvalid_o").value) != "0"]
+        assert not high, f"cycle {cycle} in reset: {', '.join(high)} not low"
     dut.rst_ni.value = 1
 
+    # No frame can be on a lane this early, so every tvalid must also be low
     for cycle in range(16):
         await FallingEdge(dut.clk_i)
         names = [name for name in CONTROL_OUTPUTS if unknown(getattr(dut, name))]
         assert not names, f"cycle {cycle} after reset: {', '.join(names)} not known"
+        high = [f"{lane}_tvalid_o" for lane in LANES if int(getattr(dut, f"{lane}_tvalid_o").value)]
+        assert not high, f"cycle {cycle} after reset: {', '.join(high)} high"
 
 
 async def watch_outputs(dut, env):
@@ -87,10 +95,11 @@ async def report_progress(dut, env):
 
 @cocotb.test()
 async def full_occupancy_gate_level(dut):
-    """Full capacity on every link, events back to back with random lags, both lanes always ready.
+    """Full capacity on every link, events back to back with random lags, every lane always ready.
 
-    The environment of the top-level tests checks every frame of both lanes
-    bit-exact against the model, with its CRC, and the counters.
+    The environment of the top-level tests checks every frame of the three
+    lanes bit-exact against the model, with its CRC, the jets against the
+    textbook loop, and the counters.
     """
     begin = time.monotonic()
     env = await start(dut, "full_occupancy_gate_level", EVENTS + 1)

@@ -33,11 +33,23 @@ REG = {
     "PUP_THR_MUON": 0x0BC,
     "PUP_THR_NEUTRAL": 0x0C0,
     "PUP_THR_PHOTON": 0x0C4,
+    "JET_SEED": 0x0C8,
+    "JET_CONE": 0x0CC,
+    "JET_HT": 0x0D0,
 }
 REG.update({f"PUPPI_MEDIAN{band}": 0x090 + 4 * band for band in range(4)})
 REG.update({f"PUPPI_RMS{band}": 0x0A0 + 4 * band for band in range(4)})
 REG.update({f"HAD_RES{entry}": 0x100 + 4 * entry for entry in range(16)})
 REG.update({f"EM_RES{entry}": 0x140 + 4 * entry for entry in range(16)})
+
+VERSION = 0x00010300
+
+# Reset value and writable bits of the jet settings
+JET_SETTINGS = {
+    "JET_SEED": (20, 0x0000_3FFF),
+    "JET_CONE": (8404, 0x0000_FFFF),
+    "JET_HT": (120 | 550 << 16, 0x07FF_FFFF),
+}
 
 STATUS_LOCKED = 1 << 0
 STATUS_COMMIT_BUSY = 1 << 1
@@ -50,6 +62,7 @@ EVENT_COUNTERS = ("EVENTS", "FRAMES", "FRAMES_DROPPED", "LOCK_LOST", "VERTEX_MIS
                   "PUP_CAND_EMITTED", "PUP_CAND_TRUNCATED", "PUP_CAND_SUPPRESSED")
 HALO_COUNTERS = ("HALO_MINUS_FLAGGED", "HALO_MINUS_STORED", "HALO_MINUS_DISCARDED", "HALO_PLUS_FLAGGED",
                  "HALO_PLUS_STORED", "HALO_PLUS_DISCARDED", "HALO_SENT", "HALO_LATE")
+JET_COUNTERS = ("JET_FRAMES", "JET_FRAMES_DROPPED", "JET_JETS", "JET_UNCLUSTERED", "JET_LOST_SEEDS")
 
 COUNTERS = {}
 for link, prefix in enumerate(LINKS):
@@ -59,6 +72,8 @@ for index, name in enumerate(EVENT_COUNTERS):
     COUNTERS[name] = 0x300 + 4 * index
 for index, name in enumerate(HALO_COUNTERS):
     COUNTERS[name] = 0x340 + 4 * index
+for index, name in enumerate(JET_COUNTERS):
+    COUNTERS[name] = 0x360 + 4 * index
 
 
 def region_center(eta, phi):
@@ -79,3 +94,15 @@ def pup_suppress(weight_threshold):
 
 def halo_ctrl(send=False, minus=False, plus=False):
     return int(send) | int(minus) << 1 | int(plus) << 2
+
+
+def jet_seed(threshold):
+    return threshold & 0x3FFF
+
+
+def jet_cone(dr2):
+    return dr2 & 0xFFFF
+
+
+def jet_ht(threshold, eta):
+    return (threshold & 0xFFFF) | (eta & 0x7FF) << 16

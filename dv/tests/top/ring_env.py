@@ -73,7 +73,7 @@ class InstancePorts:
 
     def __dir__(self):
         names = ["clk_i", "rst_ni"] + [f"{link}_{port}" for link in LINKS for port in LINK_PORTS]
-        names += [f"{lane}_{port}" for lane in ("out", "pup") for port in LANE_PORTS]
+        names += [f"{lane}_{port}" for lane in ("out", "pup", "jet") for port in LANE_PORTS]
         return names + list(APB_PORTS) + GROUP_PORTS + INPUT_PORTS
 
 
@@ -151,7 +151,7 @@ class Ring:
         problems = []
         for member_name, member in self.members.items():
             own, helper = member.results[0], ring[member_name]
-            if helper.frames != own.frames or helper.pup_frames != own.pup_frames:
+            if (helper.frames, helper.pup_frames, helper.jet_frames) != (own.frames, own.pup_frames, own.jet_frames):
                 problems.append(f"{member_name}: ring helper frames differ from the run with the observed groups")
             if helper.halo_out != own.halo_out:
                 problems.append(f"{member_name}: ring helper output group differs from the run with the observed "
@@ -318,15 +318,17 @@ def physics_problems(result, reference, crossings, overfull, observed=None, log=
     exchange. crossings holds the crossing numbers that carry traffic, so that
     the events started on misses after it are not counted, and overfull those
     whose reference content was cut to the link capacity. observed maps a
-    crossing number to the main and PUPPI words seen on the lanes, or is None
-    to compare the model's own frames.
+    crossing number to the main, PUPPI and jet words seen on the lanes (the
+    jet words None where no jet frame was seen), or is None to compare the
+    model's own frames. Jets are compared where the PUPPI slots agree in
+    order, because the jets follow from the slots alone.
     """
     from gpf_model.halo import exchange_hazards
 
     problems = []
     by_bx = {event.bx: event for event in reference.events}
     left_out = Counter()
-    compared = 0
+    compared = jets_compared = 0
     for event in result.events:
         if event.words is None or event.pup_words is None or event.bx not in crossings:
             continue
@@ -344,23 +346,38 @@ def physics_problems(result, reference, crossings, overfull, observed=None, log=
             left_out.update({category(reason) for reason in reasons})
             continue
         compared += 1
-        words = observed.get(event.bx) if observed is not None else (event.words, event.pup_words)
+        words = observed.get(event.bx) if observed is not None else (event.words, event.pup_words, event.jet_words)
         if words is None:
             problems.append(f"crossing {event.bx}: no observed frame")
             continue
-        for lane, frame, want in zip(checks.LANES, words, (base.words, base.pup_words)):
+        for lane, frame, want in zip(checks.CANDIDATE_LANES, words, (base.words, base.pup_words)):
             got = Counter(frame[1:1 + checks.header_fields(frame[0])["emitted"]])
             expected = Counter(want[1:1 + checks.header_fields(want[0])["emitted"]])
             if got != expected:
                 problems.append(f"crossing {event.bx}: {lane.label} with the exchange holds "
                                 f"{sum((got - expected).values())} word(s) the reference has not and misses "
                                 f"{sum((expected - got).values())}")
+        jet_compared, jet_problems = jet_physics_problems(event.bx, words[1], words[2], base)
+        jets_compared += jet_compared
+        problems += jet_problems
     skipped = sum(1 for event in result.events if event.words is not None and event.bx in crossings) - compared
-    log(f"physics check: {compared} events compared, {skipped} left out"
+    log(f"physics check: {compared} events compared, {jets_compared} of them in their jets, {skipped} left out"
         + "".join(f", {count} for {kind}" for kind, count in sorted(left_out.items())))
     if compared == 0:
         problems.append("physics check compared no event")
     return problems, compared, left_out
+
+
+def jet_physics_problems(bx, pup_words, jet_words, base):
+    """Jets and sums of the middle with the exchange against the reference, where the PUPPI slots are the same."""
+    if jet_words is None or base.jet_words is None:
+        return False, []
+    slots = pup_words[1:1 + checks.header_fields(pup_words[0])["emitted"]]
+    if list(slots) != list(base.pup_emitted_words):
+        return False, []
+    if list(jet_words[1:checks.JET_FRAME_WORDS - 1]) != list(base.jet_words[1:checks.JET_FRAME_WORDS - 1]):
+        return True, [f"crossing {bx}: jets or sums with the exchange differ from the reference"]
+    return True, []
 
 
 def category(reason):
@@ -377,7 +394,8 @@ def category(reason):
 def observed_frames(segment):
     main = checks.frames_by_bx(segment, checks.OUT)
     pup = checks.frames_by_bx(segment, checks.PUP)
-    return {bx: (words, pup[bx]) for bx, words in main.items() if bx in pup}
+    jet = checks.frames_by_bx(segment, checks.JET)
+    return {bx: (words, pup[bx], jet.get(bx)) for bx, words in main.items() if bx in pup}
 
 
 def physics_check(ring, stimulus):

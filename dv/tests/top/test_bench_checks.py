@@ -1,4 +1,5 @@
 import copy
+import math
 import zlib
 
 import numpy as np
@@ -28,7 +29,7 @@ def ideal_segment(events, ready_cycle=10):
         for lane in checks.LANES:
             words = lane.words(event)
             if words is not None:
-                lane.transfers(segment).extend((event.header_cycle + index, word, index == FRAME_WORDS - 1)
+                lane.transfers(segment).extend((lane.header_cycle(event) + index, word, index == lane.frame_words - 1)
                                                for index, word in enumerate(words))
     return segment, result
 
@@ -41,7 +42,7 @@ def collect(segment, result):
 
 def copy_segment(segment):
     return Segment(ready_cycle=segment.ready_cycle, beats=segment.beats, out=list(segment.out),
-                   pup=list(segment.pup))
+                   pup=list(segment.pup), jet=list(segment.jet))
 
 
 @pytest.fixture(scope="module")
@@ -55,6 +56,7 @@ def traffic():
 def test_model_frames_pass(traffic):
     segment, result = traffic
     assert len(result.frames) >= 10 and len(result.pup_frames) == len(result.frames)
+    assert len(result.jet_frames) == len(result.frames)
     assert collect(segment, result) == []
 
 
@@ -159,3 +161,140 @@ def test_tie_order_check_catches_a_swap(traffic):
                 assert checks.model_index_problems(swapped)
                 return
     raise AssertionError("no event with two emitted candidates of equal pt and id, so the tie rule is not exercised")
+
+
+# JET LANE
+
+JET_WORDS = checks.JET_FRAME_WORDS
+
+
+def jet_frame_with_jets(traffic, minimum=2):
+    """Index of the first jet frame with at least minimum jets and an HT jet."""
+    segment, _ = traffic
+    for number in range(len(segment.jet) // JET_WORDS):
+        words = jet_words_of(segment, number)
+        if checks.jet_header_fields(words[0])["jets"] >= minimum and checks.jet_sums_fields(words[17], words[18])["ht_jets"]:
+            return number
+    raise AssertionError(f"no jet frame with {minimum} jets and an HT jet in the traffic")
+
+
+def replace_jet_frame(segment, number, words):
+    changed = copy_segment(segment)
+    base = number * JET_WORDS
+    for index, word in enumerate(words):
+        cycle, _, last = changed.jet[base + index]
+        changed.jet[base + index] = (cycle, word, last)
+    return changed
+
+
+def jet_words_of(segment, number):
+    return [data for _, data, _ in segment.jet[number * JET_WORDS:(number + 1) * JET_WORDS]]
+
+
+def with_crc(words):
+    words = list(words)
+    words[-1] &= 0xFFFF_FFFF
+    words[-1] |= checks.jet_frame_crc(words) << 32
+    return words
+
+
+@pytest.mark.parametrize("word", [0, 1, 17, 18, 19])
+def test_corrupt_jet_word_caught(traffic, word):
+    segment, result = traffic
+    number = jet_frame_with_jets(traffic)
+    words = jet_words_of(segment, number)
+    words[word] ^= 1 << 3
+    errors = collect(replace_jet_frame(segment, number, words), result)
+    assert any(error.startswith(f"jet frame {number} differs from the model") for error in errors)
+    assert any("CRC" in error for error in errors)
+
+
+def test_late_jet_frame_caught(traffic):
+    segment, result = traffic
+    late = copy_segment(segment)
+    late.jet = [(cycle + 1, data, last) for cycle, data, last in segment.jet]
+    errors = collect(late, result)
+    assert any(error.startswith("jet frame") and "expected" in error for error in errors)
+    assert not any(error.startswith(("frame", "PUPPI")) for error in errors)
+
+
+def test_jet_tlast_on_word_19_only(traffic):
+    segment, result = traffic
+    early = copy_segment(segment)
+    cycle, data, _ = early.jet[JET_WORDS + 5]
+    early.jet[JET_WORDS + 5] = (cycle, data, True)
+    assert any("tlast on word 5" in error for error in collect(early, result))
+
+
+def test_jet_conservation_caught_with_a_good_crc(traffic):
+    """A jet that loses one constituent breaks the conservation and the textbook loop, whatever the CRC says."""
+    segment, result = traffic
+    number = jet_frame_with_jets(traffic)
+    words = jet_words_of(segment, number)
+    words[1] -= 1 << 39
+    errors = collect(replace_jet_frame(segment, number, with_crc(words)), result)
+    assert any("+ unclustered" in error and "PUPPI emitted" in error for error in errors)
+    assert any("textbook" in error for error in errors)
+    assert not any("CRC" in error for error in errors)
+
+
+def test_jet_header_must_share_the_pup_fields(traffic):
+    segment, result = traffic
+    number = jet_frame_with_jets(traffic)
+    words = jet_words_of(segment, number)
+    words[0] ^= 1 << 40
+    errors = collect(replace_jet_frame(segment, number, with_crc(words)), result)
+    assert any("differ in crossing, PUPPI emitted count or flags" in error for error in errors)
+
+
+def test_jet_sums_caught_with_a_good_crc(traffic):
+    segment, result = traffic
+    number = jet_frame_with_jets(traffic)
+    for word, bit in ((17, 0), (17, 25), (17, 45), (18, 4), (18, 40)):
+        words = jet_words_of(segment, number)
+        words[word] ^= 1 << bit
+        errors = collect(replace_jet_frame(segment, number, with_crc(words)), result)
+        independent = [error for error in errors if "differs from the model" not in error]
+        assert independent, f"sums word {word} bit {bit} flipped, only the model comparison fails"
+
+
+def test_jet_rules_independent_of_model():
+    """Two jets by hand: HT, MHX and MHY from the spec's table, then the CORDIC outputs against atan2."""
+    jets = [(400, 10, 0, 3), (100, 20, 360, 1)]
+    words = [0] * JET_WORDS
+    words[0] = 0x96 << 56 | 2 << 16 | 5 << 24
+    for index, (pt, eta, phi, count) in enumerate(jets):
+        words[1 + index] = pt | (eta & 0xFFF) << 16 | (phi & 0x7FF) << 28 | count << 39 | 1 << 46
+    words[19] = 1 | 0x69 << 24
+
+    # Jet 0 along +x and jet 1 along +y, so MHX = -400 * 16384 / 64 and MHY = -100 * 16384 / 64
+    mhx, mhy = -400 * 256, -100 * 256
+    mht = round(math.hypot(mhx, mhy) / 256)
+    phi = round(math.atan2(mhy, mhx) * 720 / math.pi)
+    words[17] = 500 | mht << 20 | (phi & 0x7FF) << 40 | 2 << 51
+    words[18] = (mhx & 0xFFFF_FFFF) | (mhy & 0xFFFF_FFFF) << 32
+    assert checks.jet_frame_problems(with_crc(words)) == []
+
+    for index, value, text in ((18, words[18] + 1, "MHX"), (17, words[17] + 1, "HT"),
+                               (17, words[17] + (8 << 20), "MHT"), (17, words[17] + (4 << 40), "MHT phi"),
+                               (0, words[0] + (1 << 24), "PUPPI emitted"), (19, words[19] + (1 << 8), "lost seeds")):
+        broken = list(words)
+        broken[index] = value
+        problems = checks.jet_frame_problems(with_crc(broken))
+        assert any(text in problem for problem in problems), (text, problems)
+
+
+def test_empty_jet_sums_rule():
+    words = [0] * JET_WORDS
+    words[0] = 0x96 << 56
+    words[17] = checks.EMPTY_MHT_PHI << 40
+    words[19] = 0x69 << 24
+    assert checks.jet_frame_problems(with_crc(words)) == []
+    words[17] = 0
+    assert checks.jet_frame_problems(with_crc(words))
+
+
+def test_textbook_runs_on_every_event(traffic):
+    segment, result = traffic
+    report = checks.check_lanes(segment, result, final=True, out_ready=True, pup_ready=True, errors=list().append)
+    assert report["textbook_events"] == len(result.events)

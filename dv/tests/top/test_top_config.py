@@ -5,9 +5,13 @@ import cocotb
 import pytest
 from gpf_model import Model, regs
 
+from . import checks
 from . import stimulus as st
-from .registers import COUNTERS, REG, STATUS_COMMIT_BUSY, STATUS_COMMIT_PENDING, region_center
+from .registers import (COUNTERS, JET_COUNTERS, JET_SETTINGS, REG, STATUS_COMMIT_BUSY, STATUS_COMMIT_PENDING,
+                        VERSION, region_center)
 from .traffic import commit, first_phase0, random_events, rng_for, run_module, settle, start, wait_not_busy
+
+UNMAPPED = 0x0D4  # first offset after the jet settings
 
 
 def refused_writes(env):
@@ -68,8 +72,8 @@ async def shadow_write_refused_while_busy(dut):
 
     # Low address bits ignored, unmapped addresses and read-only registers
     await env.read(REG["THR_HADRON"] | 0x3)
-    await env.read(0x0CC)
-    await env.write(0x0CC, 0xFFFF_FFFF)
+    await env.read(UNMAPPED)
+    await env.write(UNMAPPED, 0xFFFF_FFFF)
     await env.write(REG["ID"], 0)
     await env.write(REG["STATUS"], 0x7)
     await env.read(REG["ID"])
@@ -365,6 +369,119 @@ async def commit_again_after_drain(dut):
     await commit_while_drain(dut, "commit_again_after_drain", 8 * st.PERIOD, 246)
 
 
+# JET REGISTERS
+
+def strobe_mask(strobe):
+    return sum(0xFF << 8 * byte for byte in range(4) if strobe >> byte & 1)
+
+
+async def write_answer(env, addr, data, strb=0xF):
+    """Write and return the pslverr the monitor saw in the access phase."""
+    seen = len(env.segment.apb)
+    await env.write(addr, data, strb)
+
+    # The master can return before the monitor samples the access phase
+    for _ in range(4):
+        for _, write, address, *_, pslverr in env.segment.apb[seen:]:
+            if write and address == addr:
+                return pslverr
+        await env.wait_cycle(env.cycle + 1)
+    raise AssertionError(f"no access phase recorded for the write of 0x{addr:03x}")
+
+
+def observed_jet_counts(env):
+    """The jet counters as the observed jet frames give them, with the lane always ready."""
+    frames = [words for _, words in env.frames(checks.JET)]
+    headers = [checks.jet_header_fields(words[0]) for words in frames]
+    trailers = [checks.jet_trailer_fields(words[-1]) for words in frames]
+    return {
+        "JET_FRAMES": len(frames),
+        "JET_FRAMES_DROPPED": 0,
+        "JET_JETS": sum(header["jets"] for header in headers),
+        "JET_UNCLUSTERED": sum(trailer["unclustered"] for trailer in trailers),
+        "JET_LOST_SEEDS": sum(trailer["lost_seeds"] for trailer in trailers),
+    }
+
+
+@cocotb.test()
+async def jet_register_map(dut):
+    """Reset values, writable bits and strobes of the jet settings, their refusal while busy, and the jet counters."""
+    name = "jet_register_map"
+    count = 14
+    env = await start(dut, name, count + 8)
+    problems = []
+
+    # RESET VALUES
+    if (value := await env.read(REG["VERSION"])) != VERSION:
+        problems.append(f"VERSION reads 0x{value:08x}")
+    for register, (reset, _) in JET_SETTINGS.items():
+        if (value := await env.read(REG[register])) != reset:
+            problems.append(f"{register} reads 0x{value:08x} after reset, spec 0x{reset:08x}")
+    for counter in JET_COUNTERS:
+        if (value := await env.read(COUNTERS[counter])) != 0:
+            problems.append(f"{counter} reads {value} after reset")
+
+    # WRITABLE BITS AND STROBES
+    for register, (reset, mask) in JET_SETTINGS.items():
+        await env.write(REG[register], 0xFFFF_FFFF)
+        if (value := await env.read(REG[register])) != mask:
+            problems.append(f"{register} reads 0x{value:08x} after all ones, mask 0x{mask:08x}")
+        await env.write(REG[register], 0)
+        if (value := await env.read(REG[register])) != 0:
+            problems.append(f"{register} reads 0x{value:08x} after zero")
+        for strobe in (0x1, 0x2, 0x4, 0x8, 0x5, 0xA):
+            before = await env.read(REG[register])
+            await env.write(REG[register], 0xA5C3_3CA5 ^ strobe * 0x0101_0101, strobe)
+            want = (before & ~strobe_mask(strobe) | (0xA5C3_3CA5 ^ strobe * 0x0101_0101) & strobe_mask(strobe)) & mask
+            if (value := await env.read(REG[register])) != want:
+                problems.append(f"{register} reads 0x{value:08x} after a write with strobes {strobe:04b}, "
+                                f"spec 0x{want:08x}")
+        await env.write(REG[register], reset)
+
+    # READ-ONLY AND UNMAPPED
+    for counter in JET_COUNTERS:
+        if not await write_answer(env, COUNTERS[counter], 0x55):
+            problems.append(f"write of {counter} not answered with pslverr")
+    for address in (UNMAPPED, COUNTERS[JET_COUNTERS[-1]] + 4):
+        if not await write_answer(env, address, 0xFFFF_FFFF):
+            problems.append(f"write of unmapped 0x{address:03x} not answered with pslverr")
+        if (value := await env.read(address)) != 0:
+            problems.append(f"unmapped 0x{address:03x} reads 0x{value:08x}")
+
+    # REFUSED WHILE BUSY
+    rng = rng_for(name)
+    phase0 = env.cycle + st.PERIOD
+    env.plan(st.schedule(random_events(rng, count), phase0), exact=True)
+    await env.wait_cycle(phase0 + 3 * st.PERIOD + 20)
+    await env.write(REG["COMMIT"], 1)
+    if not await env.read(REG["STATUS"]) & STATUS_COMMIT_BUSY:
+        problems.append("COMMIT_BUSY not set by a COMMIT during traffic")
+    for register, (reset, mask) in JET_SETTINGS.items():
+        if not await write_answer(env, REG[register], ~reset & mask):
+            problems.append(f"write of {register} while COMMIT_BUSY is 1 not answered with pslverr")
+        if (value := await env.read(REG[register])) != reset:
+            problems.append(f"{register} reads 0x{value:08x} after a refused write")
+    await wait_not_busy(env)
+
+    # COUNTERS AND THEIR CLEAR
+    await env.wait_cycle(phase0 + (count + 4) * st.PERIOD + checks.JET_LATENCY + 2 * checks.JET_FRAME_WORDS)
+    want = observed_jet_counts(env)
+    for counter in JET_COUNTERS:
+        if (value := await env.read(COUNTERS[counter])) != want[counter]:
+            problems.append(f"{counter} reads {value}, the observed jet frames give {want[counter]}")
+    if want["JET_FRAMES"] < count or want["JET_JETS"] == 0:
+        problems.append(f"{want['JET_FRAMES']} jet frames with {want['JET_JETS']} jets, the traffic should give more")
+    await env.write(REG["CTRL"], 1)
+    for counter in JET_COUNTERS:
+        if (value := await env.read(COUNTERS[counter])) != 0:
+            problems.append(f"{counter} reads {value} after CNT_CLEAR")
+    await env.finish(min_frames=count)
+
+    for problem in problems:
+        env.log.error(problem)
+    assert not problems, f"{len(problems)} register check(s) failed, first: {problems[0]}"
+
+
 CASES = [
     "commit_mid_run",
     "shadow_write_refused_while_busy",
@@ -374,6 +491,7 @@ CASES = [
     "commit_while_events_drain",
     "commit_drain_meets_phase0",
     "commit_again_after_drain",
+    "jet_register_map",
 ]
 
 

@@ -232,9 +232,9 @@ PRELOADS = {
 def counter_flop(dut, block, index):
     regs = dut.u_regs
     if block == "gen_event":
-        return regs.gen_event[index].u_counter.count_q
+        return regs.u_counters.gen_event[index].u_counter.count_q
     link, counter = index
-    return regs.gen_link[link].gen_counter[counter].u_counter.count_q
+    return regs.u_counters.gen_link[link].gen_counter[counter].u_counter.count_q
 
 
 @contextlib.contextmanager
