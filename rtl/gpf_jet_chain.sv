@@ -239,6 +239,12 @@ module gpf_jet_chain
   `GPF_CHECK_RESET(check_rst_n)
 `endif
 
+  // Slots leave the chain in whole events, a first slot at the start of
+  // every run of active slots and a last slot at its end.
+  `GPF_ASSERT(OutputStartsWithFirst, !(out_active && !$past(out_active)) || out_first, clk_i,
+              check_rst_n)
+  `GPF_ASSERT(OutputEndsWithLast, !(!out_active && $past(out_active)) || $past(out_last), clk_i,
+              check_rst_n)
   `GPF_ASSERT(OneClose, (pe_close & (pe_close - 1'b1)) == '0, clk_i, check_rst_n)
   `GPF_ASSERT(ValidInSlot, !chain_valid[NumPes] || out_active, clk_i, check_rst_n)
   `GPF_ASSERT(LostOnlyWhenFull,

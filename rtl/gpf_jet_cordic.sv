@@ -110,6 +110,7 @@ module gpf_jet_cordic
   assign fold_cover = {x_q[MhtXyW-1] & y_q[MhtXyW-1], x_q[MhtXyW-1] & !y_q[MhtXyW-1]};
 
   `GPF_ASSERT(VectorWhileIdle, !(valid_i && busy_q))
+  `GPF_ASSERT(FoldWhileBusy, !fold_q || busy_q)
   `GPF_ASSERT(MagnitudeNeverNegative, !((busy_q && !fold_q) || done_q) || !x_q[MhtXyW-1])
   `GPF_COVER(FoldUp, fold_q && fold_cover == 2'b01)
   `GPF_COVER(FoldDown, fold_q && fold_cover == 2'b10)
