@@ -15,6 +15,11 @@ module gpf_top_cover
     input logic             pup_tready_i,
     input logic             pup_tlast_o,
 
+    input logic [WordW-1:0] jet_tdata_o,
+    input logic             jet_tvalid_o,
+    input logic             jet_tready_i,
+    input logic             jet_tlast_o,
+
     input logic psel_i,
     input logic penable_i,
     input logic pwrite_i,
@@ -185,6 +190,65 @@ module gpf_top_cover
   `GPF_COVER(PupFrameDropped, pup_frame_cnt.frame_dropped)
   `GPF_COVER(PupFrameFlaggedAfterDrop, pup_transfer && pup_word_q == '0 && pup_header.dropped)
   `GPF_COVER(PupTruncated, pup_truncated)
+
+  // JET LANE
+  logic                                      jet_transfer;
+  logic          [$clog2(JetFrameWords)-1:0] jet_word_q;
+  logic                                      jet_header_word;
+  logic                                      jet_slot_word;
+  logic                                      jet_axes_word;
+  jet_header_t                               jet_header;
+  jet_word_t                                 jet_word;
+  jet_mht_word_t                             jet_axes;
+  logic                                      mht_x_negative;
+  logic                                      mht_y_negative;
+
+  assign jet_transfer = jet_tvalid_o && jet_tready_i;
+  assign jet_header_word = jet_transfer && jet_word_q == '0;
+  assign jet_slot_word = jet_transfer && jet_word_q != '0 && int'(jet_word_q) <= NumJets
+      && jet_tdata_o != '0;
+  assign jet_axes_word = jet_transfer && int'(jet_word_q) == JetFrameWords - 2;
+  assign jet_header = jet_header_t'(jet_tdata_o);
+  assign jet_word = jet_word_t'(jet_tdata_o);
+  assign jet_axes = jet_mht_word_t'(jet_tdata_o);
+  assign mht_x_negative = jet_axes.mht_x[MhtXyW-1];
+  assign mht_y_negative = jet_axes.mht_y[MhtXyW-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jet_word_q <= '0;
+    end else if (jet_transfer) begin
+      jet_word_q <= jet_tlast_o ? '0 : jet_word_q + 1'b1;
+    end
+  end
+
+  `GPF_COVER(JetFrameWithoutJets, jet_header_word && jet_header.jets == '0)
+  `GPF_COVER(JetFrameWithOneJet, jet_header_word && int'(jet_header.jets) == 1)
+  `GPF_COVER(JetFrameWithEightJets, jet_header_word && int'(jet_header.jets) == 8)
+  `GPF_COVER(JetFrameWithAllJets, jet_header_word && int'(jet_header.jets) == NumJets)
+  `GPF_COVER(JetLostSeed, jet_header_word && jet_header.lost_seed)
+  `GPF_COVER(JetFrameFlaggedAfterDrop, jet_header_word && jet_header.dropped)
+  `GPF_COVER(JetPtSaturated, jet_slot_word && jet_word.saturated)
+  `GPF_COVER(JetOfAllSlots, jet_slot_word && int'(jet_word.count) == NumSlots)
+
+  // Inside the jet units
+  logic [NumJets-1:0] cone_limit_take;
+
+  for (genvar pe = 0; pe < NumJets; pe++) begin : g_cone_limit
+    assign cone_limit_take[pe] = u_jet_chain.g_pe[pe].u_pe.take
+        && 32'(u_jet_chain.g_pe[pe].u_pe.dr2) == 32'(u_jet_chain.g_pe[pe].u_pe.cone_dr2_o);
+  end
+
+  `GPF_COVER(JetConeLimitTaken, cone_limit_take != '0)
+  `GPF_COVER(JetFrameDropped, u_jet_framer.frame_start_i && !u_jet_framer.write_ok)
+  `GPF_COVER(
+      JetsOfDroppedPuppiFrame,
+      u_jet_framer.frame_start_i && !u_jet_framer.frame_evt_i.tap.written && u_jet_framer.frame_evt_i.jets != '0)
+
+  // Quadrant fold of the CORDIC, read from the signs of MHX and MHY
+  `GPF_COVER(MhtFoldNone, jet_axes_word && !mht_x_negative && jet_tdata_o != '0)
+  `GPF_COVER(MhtFoldPlusQuarter, jet_axes_word && mht_x_negative && !mht_y_negative)
+  `GPF_COVER(MhtFoldMinusQuarter, jet_axes_word && mht_x_negative && mht_y_negative)
 
   // STREAM SELECTIONS
   logic [NumLanes-1:0] main_kept;
@@ -561,14 +625,15 @@ module gpf_top_cover
     counter_increment = 1'b0;
     for (int n = 0; n < NumLinks; n++) begin
       for (int c = 0; c < LinkCounters; c++) begin
-        if (u_regs.link_inc[n][c]) counter_increment = 1'b1;
-        if (u_regs.link_inc[n][c] && u_regs.link_count[n][c] == '1) counter_saturated = 1'b1;
+        if (u_regs.u_counters.link_inc[n][c]) counter_increment = 1'b1;
+        if (u_regs.u_counters.link_inc[n][c] && u_regs.u_counters.link_count[n][c] == '1)
+          counter_saturated = 1'b1;
       end
     end
     for (int c = 0; c < EventCounters; c++) begin
-      if (u_regs.event_inc[c] != '0) counter_increment = 1'b1;
-      if (u_regs.event_inc[c] != '0
-          && 33'(u_regs.event_count[c]) + 33'(u_regs.event_inc[c]) > 33'hFFFF_FFFF) begin
+      if (u_regs.u_counters.event_inc[c] != '0) counter_increment = 1'b1;
+      if (u_regs.u_counters.event_inc[c] != '0
+          && 33'(u_regs.u_counters.event_count[c]) + 33'(u_regs.u_counters.event_inc[c]) > 33'hFFFF_FFFF) begin
         counter_saturated = 1'b1;
       end
     end
