@@ -17,6 +17,15 @@ against the selection (its class threshold, the PV bit of a charged word, the
 weight field of a neutral), and the header must carry the crossing number,
 built count and flags of the main frame of the same event.
 
+On the jet lane every frame is checked for its tags, zero fields and CRC over
+156 bytes, for conservation (the jet counts plus the unclustered count equal
+the PUPPI emitted count of the header), for HT, MHX and MHY worked out again
+from its jet words with the quarter-wave table, and for MHT and its phi
+against floating point. The jets of every event are compared with a NumPy
+seeded-cone loop written from the specification in a vectorized style, apart
+from the model's slot-order loop, and the jet header must carry the crossing
+number, emitted count and flags of the PUPPI frame of the same event.
+
 The hardest units have testbenches of their own, with expected values from
 the model or from small Python references written from the specification.
 Assertions are on in every run. Every test has a cycle watchdog, so a hang
@@ -44,7 +53,15 @@ Test levels
        (1 on the main lane and 2 on the PUPPI lane), the PUPPI frame CRC
        against zlib, each lane dropping on its own transfers, the ``PUP_``
        registers under the commit rule and the ``PUP_`` counters with the
-       clear. Pure Python, seconds.
+       clear. The jet stage is checked against cases worked by hand (the
+       exact cone limit and one step out, overlapping cones, phi across
+       plus or minus 720, the clamp with the widest cone, 17 seeds, every
+       candidate under the threshold, pt saturation, the HT cuts, each
+       quadrant fold, MHT along each axis), its CORDIC against a second
+       NumPy implementation, its jets on generated events against the
+       textbook loop under four settings, the jet frame CRC against zlib,
+       the jet buffer at 20 and 21 waiting words, and the ``JET_`` settings
+       and counters. Pure Python, seconds.
    * - Unit
      - ``test_cadence`` and ``test_link_rx`` (cadence and receivers cycle by
        cycle), ``test_regionizer``, ``test_regs`` (through cocotbext-apb, plus a
@@ -57,7 +74,13 @@ Test levels
        and the weight unit against the model, every edge of the PUPPI
        arithmetic),
        ``test_sorter``, ``test_framer`` (behavioural and macro-model RAM
-       builds), ``test_smoke_pkg``. ``test_assertion_faults`` applies the
+       builds, and the PUPPI framer's slot tap), ``test_jet_chain`` (the
+       chain cycle by cycle against its own reference over 149 events, with
+       tokens, immediate commits and resets), ``test_jet_sums`` (every word
+       of 448 events against its own integer reference, and MHT against
+       float64), ``test_jet_framer`` (frames, CRC, the buffer rule at 20 and
+       21 words, drops under random stalls, reset), ``test_smoke_pkg``.
+       ``test_assertion_faults`` applies the
        faults of the table below to copies of the RTL and expects every
        assertion that fails first in each run to be the one the fault aims
        at, with the unmodified units passing the same stimulus. It takes
@@ -66,10 +89,12 @@ Test levels
      - ``dv/tests/top``: cocotbext-axi sources on the four links with cycle
        control, a cocotbext-axi sink on each output lane as the serializer
        model with pause patterns of its own, cocotbext-apb as master, the
-       model and the independent checks on every run. Every test checks both
-       lanes bit for bit, the latency of 256 on each lane that was always
-       ready, both lanes' counters and ``pup_tvalid_o`` low in reset, so a
-       test written for the main lane checks the PUPPI lane as well. The
+       model and the independent checks on every run. Every test checks the
+       three lanes bit for bit, the latency of 256 on the main and PUPPI
+       lanes and the jet header at phase 0 plus 364 where that lane was
+       always ready, every lane's counters and every lane's ``tvalid`` low in
+       reset, so a test written for the main lane checks the PUPPI and jet
+       lanes as well. The
        exchange input groups are driven cycle by cycle and are all zero
        unless a test plans them. The output group is recorded in every cycle
        and compared with the model, so every test also checks that it stays
@@ -93,7 +118,9 @@ Test levels
        whole-or-nothing writes and lane stability at a 6-word frame. It also
        proves the track claim rules at 4 objects and 8 track slots, the
        register block's commit token and shadow hold, and the receiver rules
-       and ``tready`` of the link receiver at every link size. The tasks,
+       and ``tready`` of the link receiver at every link size, the jet
+       chain's seeding, membership and first-seed rules at 4 seed elements
+       and 6 slots, and the jet framer's one frame per cadence. The tasks,
        depths and times are in ``formal/README.rst``. Every property is
        also a concurrent assertion that Verilator checks in every simulation
        of its unit, with the gap in the commit rules given in the known
@@ -402,6 +429,95 @@ The tests of ``test_top_pup.py`` also work out each PUPPI frame from the
 rules of the stream (selection, counts, tags and dropped flag) on the model's
 candidates, apart from the model's own PUPPI code. The model's results per
 event, the lane and the ``PUP_`` counters are compared with it.
+
+Jet lane tests
+--------------
+
+The cases of ``test_top_jet.py`` build link events whose PUPPI candidates
+land where a case needs them, mostly charged tracks from the vertex, whose
+words copy the track's pt, eta and phi. ``test_jet_case_on_model`` runs each
+directed case on the model alone and checks that the model reaches the
+condition the case is written for (a candidate exactly on the cone limit, a
+lost seed), so a stimulus that drifts off its case fails without the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it exercises
+   * - ``seed_then_join``
+     - Two candidates on consecutive slots in one cone with the element
+       empty, the first seeding and the second joining, then one jet of 46
+       constituents
+   * - ``overlapping_cones``
+     - A ``cone_dr2`` of 625 with candidates in two overlapping cones, which
+       join the seed made first. Some sit exactly on the limit of one or both
+       seeds, others one step past it, under the seed threshold
+       (unclustered) and above it (a new seed)
+   * - ``jet_across_phi_pi``
+     - A region centred at phi = pi with jets on both sides of it
+   * - ``seeds_at_region_edges``
+     - A core of 1022 by 1022 and a ``cone_dr2`` of 65025. Seeds at both eta
+       and both phi edges, with candidates 255 away (in the cone), 256 away
+       (clamped, out) and 910 away in phi (wrapped to 530)
+   * - ``seventeen_seeds``
+     - Seventeen separated seeds, a later candidate joining jet 0 and an
+       eighteenth seed, with the lost-seed flag and counts. Then an event
+       whose candidates all lie under the seed threshold (no jets, MHT phi
+       399)
+   * - ``back_to_back_occupancy``
+     - Empty PUPPI frames back to back with full truncated ones, five 16-jet
+       events and an 8-jet event
+   * - ``saturation_and_sums``
+     - Jet pt sums of exactly 65535 (not flagged) and 65536 (saturated). HT
+       of 753,618 from 46 candidates at pt 16383 along phi 0. MHT exactly
+       along each axis and in the third quadrant. Jets exactly on
+       ``ht_threshold`` and ``ht_eta`` and one step past each
+   * - ``jets_from_dropped_pup_frames``
+     - PUPPI stalls drop PUPPI frames, and the jet frames of those events
+       are written with their jets, unflagged, at phase 0 plus 364
+   * - ``jet_lane_stalls_drop_frames``
+     - Stalls on the jet lane alone. One decision sees exactly 20 waiting
+       words (written) and one sees 21 (dropped). The main and PUPPI lanes
+       stay at phase 0 plus 256
+   * - ``main_lane_stalls_jet_unaffected``
+     - Main-lane stalls drop main frames, no jet header carries a dropped
+       flag, and every jet header is at phase 0 plus 364
+   * - ``all_lanes_stall``
+     - Different stalls on all three lanes, each lane dropping other events
+       and counting its own drops
+   * - ``jet_settings_commit_mid_run``
+     - The four jet settings committed under traffic, once inside an event
+       and once in a phase-0 cycle, two shadow writes refused while
+       ``COMMIT_BUSY`` is 1, and a ``JET_SEED`` write at phase 0 plus 255 of
+       the token's event applied only by the next commit. The main and PUPPI
+       frames equal those of a run without the writes
+   * - ``jet_reset_mid_traffic``
+     - Reset while a jet word waits on the stalled lane, then a ``JET_CONE``
+       write and a track and muon header in the first cycle after reset
+   * - ``jet_random_initial_state``
+     - Traffic from random initial state (``test_top_jet_xrand``), with the
+       jet settings and counters read in the first cycles
+   * - ``jet_full_occupancy_1000``
+     - 1,000 full events with every PUPPI threshold at 1, one frame per lane
+       every 48 cycles, no input stall, headers at phase 0 plus 256 (main and
+       PUPPI) and plus 364 (jet), the textbook loop and the MHT accuracy on
+       every event
+   * - ``jet_accuracy``
+     - 600 events of one to four collimated jets. HT equals the float64 sum
+       in every frame, MHT is within max(1%, 2 LSB) and its phi within 2 LSB
+       for at least 99% of the frames with MHT above 10 GeV, and every miss
+       is printed
+   * - ``jet_register_map``
+     - Reset values, writable bits and byte strobes of ``JET_SEED``,
+       ``JET_CONE`` and ``JET_HT``, their refusal while ``COMMIT_BUSY`` is 1,
+       ``VERSION``, and the jet counters after reset, against the observed
+       frames and after ``CNT_CLEAR`` (``test_top_config.py``)
+
+The ring (``test_top_ring``) also compares the jets and sums of the middle
+instance with the reference wherever its PUPPI slots are the same as the
+reference's.
 
 PUPPI accuracy
 --------------
@@ -794,6 +910,48 @@ alone, so a point named here can also be reached by other tests.
    * - ``HaloStoreLoss``
      - Exchange object lost to a link object or without a free slot
      - ``halo_store_ends_meet``
+   * - ``JetFrameWithoutJets``
+     - Jet header with no jet
+     - ``back_to_back_occupancy``
+   * - ``JetFrameWithOneJet``
+     - Jet header with one jet
+     - ``seed_then_join``
+   * - ``JetFrameWithEightJets``
+     - Jet header with 8 jets
+     - ``back_to_back_occupancy``
+   * - ``JetFrameWithAllJets``
+     - Jet header with 16 jets
+     - ``back_to_back_occupancy``, ``seventeen_seeds``
+   * - ``JetLostSeed``
+     - Jet header with the lost-seed flag
+     - ``seventeen_seeds``
+   * - ``JetFrameFlaggedAfterDrop``
+     - Jet header with the dropped flag
+     - ``jet_lane_stalls_drop_frames``
+   * - ``JetPtSaturated``
+     - Jet word with the saturated bit
+     - ``saturation_and_sums``
+   * - ``JetOfAllSlots``
+     - Jet word with 46 constituents
+     - ``seed_then_join``
+   * - ``MhtFoldNone``
+     - Sums word 1 with MHX at or above 0 and a vector that is not zero
+     - ``saturation_and_sums``
+   * - ``MhtFoldPlusQuarter``
+     - MHX below 0 and MHY at or above 0
+     - ``saturation_and_sums``
+   * - ``MhtFoldMinusQuarter``
+     - MHX and MHY below 0
+     - ``saturation_and_sums``
+   * - ``JetConeLimitTaken``
+     - A seed element takes a candidate at ``dR2`` equal to ``cone_dr2``
+     - ``overlapping_cones``
+   * - ``JetFrameDropped``
+     - Jet frame dropped at its decision
+     - ``jet_lane_stalls_drop_frames``
+   * - ``JetsOfDroppedPuppiFrame``
+     - Jet frame with jets whose PUPPI frame was dropped
+     - ``jets_from_dropped_pup_frames``
 
 
 We know of these limits of the points:
@@ -814,6 +972,14 @@ We know of these limits of the points:
   crossing number or the enable.
 - ``HaloFullTraffic`` is reached by any busy run with the exchange on, not only
   by the long one.
+- The jet points up to ``MhtFoldMinusQuarter`` read only the jet lane's
+  ports. Their tests were checked against a coverage build of
+  ``test_top_jet.py`` alone. The last three read the seed elements, the jet
+  framer and its record by hierarchical name, and their tests are named from
+  the cases written for them. ``make coverage`` shows that each is reached,
+  not by which test.
+- The fold points read the signs of MHX and MHY on the lane, which decide the
+  fold, not the CORDIC's own state.
 
 Coverage
 --------
@@ -1002,7 +1168,8 @@ suite.
        observed transfers but not the cycle of each word while the lane is
        stalled. A lane whose pause was set at any time in a run (with
        ``set_out_pause`` and ``lane_always_ready=False``, or with
-       ``set_pup_pause``) has no latency check in that run.
+       ``set_pup_pause``, or with ``set_jet_pause``) has no latency check in
+       that run.
    * - Waived fault M31
      - In the neutral pass, the reset value of the cut-stage photon flag is
        read only together with the cut-stage slot flag, which is reset in the
@@ -1230,3 +1397,40 @@ suite.
    * - Register-file macros in one view
      - The macros have one typical timing view, read at both corners (design
        review L4).
+   * - CORDIC iterated in one stage
+     - The plan asks for a pipelined CORDIC. The jet sums unit runs its 12
+       iterations in one stage, one per cycle, because a vector comes at most
+       once every 48 cycles and the result is ready in the same cycle as from
+       twelve stages. The sums unit synthesized to 18,261 cells with twelve
+       stages and to 8,459 with one, in a synthesis run of the unit's own
+       outside ``make synth``.
+   * - Jet units over the plan's cell budget
+     - The plan budgets about 16,000 cells for the jet chain and 7,000 for the
+       sums unit. The layouts give the figures of the README, over both.
+       Each element carries three stages of position and pt and its event's
+       settings. The project's own limit of about 30,000 cells per unit is
+       not a requirement.
+   * - Seeding rule restated in part
+     - The chain proof's seeding rule is restated in simulation only through
+       ``LostOnlyWhenFull``, ``SeedsInOrder`` and the whole-event checks, and
+       the jet pt and count values only by the proof and the chain's unit
+       test. ``TakeInCone`` runs in simulation only, because the proof cuts
+       the square registers and proves the cone test in a task of its own.
+   * - Jet chain spacing met exactly
+     - The chain needs events at least max(Slots + 2, 3 x NumPes) cycles
+       apart, which is 48 in the instance, with no margin. The chain's
+       checker asserts it (``TapEventsApart``).
+   * - MHT clip out of reach from the ports
+     - 46 candidates of at most 16,383 give HT and MHT of at most 753,618
+       (reached by ``saturation_and_sums``), so the MHT clip at 1,048,575 and
+       HT near 2^20 are reached only by ``test_jet_sums``.
+   * - PUPPI frames of the long jet run
+     - The PUPPI frames of ``jet_full_occupancy_1000`` hold about 34
+       candidates. Only ``seed_then_join`` and ``back_to_back_occupancy``
+       give the jet stage 46.
+   * - Jet framer stall proof at a small frame
+     - ``jet_framer_stall`` is unbounded at a 6-word frame only. At the full
+       20-word frame only the ready lane is proved, to depth 16.
+   * - Internal names in the sums test
+     - ``test_jet_sums`` reads internal signals to show that the gain waits
+       for free multiplier cycles, so it fails if they are renamed.
