@@ -363,10 +363,21 @@ def prove_equivalent(row, work):
     # a partition per signal bit, but one solver run in place of thousands.
     config += ["[collect *]", "group *", ""]
     config += ["[strategy sby]", "use sby", "depth 5", "engine smtbmc bitwuzla", ""]
-    (work / "proof.eqy").write_text("\n".join(config))
-    proof = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True, text=True, timeout=1800)
-    if proof.returncode == 0 and "Successfully proved designs equivalent" in proof.stdout:
-        return "equivalent"
+    attempts = [config]
+    # A fault can change a net whose value the logic after it never uses. The
+    # second attempt takes that net out of the match points, so the proof
+    # follows it to the flops and outputs it feeds.
+    written = re.match(r"\s*(?:assign\s+|else\s+)?(?:if \(.*\)\s*)?([A-Za-z_]\w*)[^=<]*(?:<=|=)(?!=)",
+                       row["old"])
+    if written:
+        name = written.group(1)
+        attempts.append(config + ["[match *]", f"gold-nomatch {name}", f"gate-nomatch {name}", ""])
+    for attempt in attempts:
+        (work / "proof.eqy").write_text("\n".join(attempt))
+        proof = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True, text=True,
+                               timeout=1800)
+        if proof.returncode == 0 and "Successfully proved designs equivalent" in proof.stdout:
+            return "equivalent"
     return "not-proved"
 
 
