@@ -5,11 +5,12 @@ of a 320 MHz clock it takes one detector region on four 64-bit AXI4-Stream
 links, links tracks to calorimeter clusters and muons, builds up to 72
 particle-flow candidates, weights the neutral ones with PUPPI, sorts them by pt
 and ships the best 46 as one 48-word CRC-protected frame on an AXI4-Stream
-lane. A second lane carries a frame of the region's PUPPI candidates for a jet
-finder, selected and sorted on its own. Both lanes have a fixed latency of 256
-cycles. Instances on neighbouring phi regions of the same crossing can pass each
-other the objects of their phi halo on a halo exchange. An APB4 port holds the
-registers, tables and counters.
+lane. A second lane carries a frame of the region's PUPPI candidates, selected
+and sorted on its own. Both lanes have a fixed latency of 256 cycles. A third
+lane carries the seeded-cone jets of the PUPPI stream with the event's HT and
+missing HT, at a fixed 364 cycles. Instances on neighbouring phi regions of the
+same crossing can pass each other the objects of their phi halo on a halo
+exchange. An APB4 port holds the registers, tables and counters.
 
 ```
  halo_minus ► halo_rx ─┐ (window, locate)
@@ -22,6 +23,10 @@ registers, tables and counters.
                 ▲                              └─► mu_linker ──┘   (sums, 2 lanes)                       │   PUPPI keys
              cadence          regs: APB4, shadow copies, commit token, counters ─► every unit            └─► sorter ──────► framer ─► pup lane
                                                                                                              cand_store ──┘ (2-frame buffer)
+                                                                                                                              │ slot tap
+                                                                          jet lane ◄─ jet_framer ◄─ jet_sums ◄─── jet_chain ◄─┘
+                                                                                   (2-frame buffer) (HT, MHT,   (16 seed
+                                                                                                     CORDIC)     elements)
 ```
 
 ## Features
@@ -64,8 +69,16 @@ hadrons, electrons, muons, neutral hadrons and photons.
   objects from the bottom and exchange objects from the top, so a region's own
   objects are never pushed out by its neighbours'. With the exchange off the
   instance is bit for bit what it was without it.
+- Jet lane (tags 0x96 and 0x69): a chain of 16 seed elements on the PUPPI
+  framer's slot tap finds seeded-cone jets in one pass over the pt-ordered
+  stream, each element deciding a seed in its first stage and the cone test
+  in three. A sums unit keeps the jets in a two-bank store, forms HT and the
+  MHT vector from a quarter-wave table, and takes the MHT magnitude and phi
+  from a CORDIC, with no divider or square root. A 20-word frame per event
+  leaves at phase 0 plus 364 through its own two-frame buffer, and a dropped
+  PUPPI frame still gives its jets.
 - APB4 registers with shadow copies, a commit token that switches every stage
-  on one event, and 59 saturating counters.
+  on one event, and 64 saturating counters.
 
 What is seen at the ports and registers is specified in
 [doc/interface.rst](doc/interface.rst). The internal contracts are in
@@ -76,12 +89,13 @@ known issues in [doc/verification.rst](doc/verification.rst). Software includes
 
 ## Measured results
 
-### Release 1.0, the PUPPI candidate lane and the halo exchange
+### Release 1.0, the PUPPI candidate lane, the halo exchange and the jet lane
 
 Every feature of the requirements' release 1.0 is built and tested at the top
-level, and the first two pieces of the later hardware work are built and
-tested: the PUPPI candidate lane on both lanes, and the halo exchange between
-neighbouring instances on one instance and on a chain of three. The known issues list no data
+level, and the first three pieces of the later hardware work are built and
+tested: the PUPPI candidate lane on both lanes, the halo exchange between
+neighbouring instances on one instance and on a chain of three, and the
+seeded-cone jets with HT and missing HT on a third lane. The known issues list no data
 corruption or hang. The instance is laid out unit by unit from one
 configuration and one SDC (`make pnr BLOCK=<unit>`), and every unit meets
 setup at WC, hold at BC, recovery and removal of `rst_ni`, slew and
