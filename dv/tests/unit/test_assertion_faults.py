@@ -14,7 +14,7 @@ from test_regs import REG, arm_reset
 
 HERE = Path(__file__).parent
 FRONT_RTL = ["gpf_pkg.sv", "gpf_cadence.sv", "gpf_link_rx.sv"]
-REGS_RTL = ["gpf_pkg.sv", "gpf_counter.sv", "gpf_regs.sv"]
+REGS_RTL = ["gpf_pkg.sv", "gpf_counter.sv", "gpf_regs_counters.sv", "gpf_regs.sv"]
 REGS_TESTS = ["shadow_write_after_commit", "event_after_immediate_commit"]
 SLOTS_RTL = ["gpf_pkg.sv", "gpf_store_slots.sv"]
 SLOTS_CAPACITY = 4
