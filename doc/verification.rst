@@ -279,7 +279,8 @@ Top-level test list
      - The pile-up alpha of the generated events per band lies inside the
        stated register range (model only)
    * - ``puppi_full_occupancy``
-     - 1,000 full events with partially weighted neutrals, bit-exact
+     - 200 full events (the first events of ``full_occupancy_1000``) with
+       partially weighted neutrals, bit-exact
    * - ``puppi_commit_mid_run``
      - ``weight_threshold``, a band's median and RMS, ``rmin_sq`` and
        ``r0_sq`` committed under traffic, bit-exact on the token's event
@@ -332,8 +333,8 @@ Top-level test list
        lanes, the token event's PUPPI frame differs from the one the old
        values give, and every main frame equals that of a run without the
        commits
-   * - ``pup_full_occupancy_1000``
-     - 1,000 full events with both lanes ready and every PUPPI threshold at 1.
+   * - ``pup_full_occupancy``
+     - 200 full events with both lanes ready and every PUPPI threshold at 1.
        One PUPPI frame every 48 cycles, the header at phase 0 plus 256 on
        both lanes for every event, and at least half of the PUPPI frames
        carry other candidates than the main frame

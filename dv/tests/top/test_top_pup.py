@@ -672,7 +672,8 @@ async def pup_thresholds_commit_mid_run(dut):
 
 # FULL OCCUPANCY
 
-OCCUPANCY_EVENTS = 1000
+# The lanes of 1,000 full events are checked by full_occupancy_1000 and jet_full_occupancy_1000
+OCCUPANCY_EVENTS = 200
 
 # At the reset thresholds the two streams of these events differ in about one frame in 200
 LOW_PUP_SETTINGS = {"PUP_SUPPRESS": pup_suppress(1), "PUP_THR_HADRON": 1, "PUP_THR_ELECTRON": 1, "PUP_THR_MUON": 1,
@@ -680,11 +681,11 @@ LOW_PUP_SETTINGS = {"PUP_SUPPRESS": pup_suppress(1), "PUP_THR_HADRON": 1, "PUP_T
 
 
 @cocotb.test()
-async def pup_full_occupancy_1000(dut):
-    """1,000 full events back to back with both lanes ready and the PUPPI thresholds at 1: one PUPPI frame per event
+async def pup_full_occupancy(dut):
+    """200 full events back to back with both lanes ready and the PUPPI thresholds at 1: one PUPPI frame per event
     every 48 cycles, the header at phase 0 plus 256 on both lanes for every event, and PUPPI frames that differ from
     the main ones."""
-    name = "pup_full_occupancy_1000"
+    name = "pup_full_occupancy"
     env = await start(dut, name, OCCUPANCY_EVENTS + 1)
     await commit(env, LOW_PUP_SETTINGS)
     await wait_not_busy(env)
@@ -828,7 +829,7 @@ async def pup_access_first_cycle(dut):
 
 
 CASES = [*DIRECTED, "pup_lane_stalls_drop_frames", "main_lane_stalls_pup_unaffected", "both_lanes_stall",
-         "pup_thresholds_commit_mid_run", "pup_full_occupancy_1000", "pup_reset_mid_traffic",
+         "pup_thresholds_commit_mid_run", "pup_full_occupancy", "pup_reset_mid_traffic",
          "pup_access_first_cycle"]
 
 

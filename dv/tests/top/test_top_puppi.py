@@ -445,7 +445,8 @@ puppi_range_large_rms = range_test("large_rms")
 async def puppi_full_occupancy(dut):
     """Full occupancy, events back to back, neutrals weighted with the reset configuration."""
     name = "puppi_full_occupancy"
-    count = 1000
+    # The first events of full_occupancy_1000, so a short run adds the weight counts
+    count = 200
     env = await start(dut, name, count + 1)
     source = generator.Generator("occupancy")
     events = [source.full_occupancy(bx) for bx in generator.bx_sequence(FIRST_BX, count + 1)]

@@ -122,13 +122,23 @@ These targets are missed, or met only in part:
   budgeted the exchange without a new RAM.
 - The two-ended store is proved at a capacity of 4 only. At 32 the proof was
   not decided in 5 minutes.
+- The jet sums unit iterates its CORDIC in one stage, one iteration per
+  cycle, where the plan asks for a pipelined CORDIC, because a vector comes
+  at most once every 48 cycles. Twelve stages synthesized to more than twice
+  the cells of the unit.
+- The jet chain and the jet sums unit are over the plan's budgets of about
+  16,000 and 7,000 cells (figures below). The chain is still under the 40,000
+  cells of a whole layout.
+- The jet chain proof's seeding rule is restated in simulation only in part,
+  and the jet framer's stall proof runs at a 6-word frame only (known
+  issues).
 - The half hour aimed at for the whole CI run is missed: 47 min 6 s on two
   cores, within the 60 minutes allowed.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Latency, first input word to frame header | at most 320 cycles, same for every event | 256 on every event of both lanes | `make test` (`test_top_stream`, `test_top_neutral`, `test_top_puppi`, `test_top_pup`) |
-| Throughput, full occupancy | 1,000 consecutive events accepted at the 48-cycle cadence with no input stall, one frame per cadence | 1,000 events, tready never low, one frame per 48 cycles on each lane, with every candidate class | `make test` (`full_occupancy_1000`, `full_physics_1000`, `puppi_full_occupancy`, `pup_full_occupancy_1000`) |
+| Throughput, full occupancy | 1,000 consecutive events accepted at the 48-cycle cadence with no input stall, one frame per cadence | 1,000 events, tready never low, one frame per 48 cycles on each lane, with every candidate class | `make test` (`full_occupancy_1000`, `full_physics_1000`, `jet_full_occupancy_1000`, `halo_full_occupancy_1000`) |
 | Frames bit-exact against the reference model, CRC against zlib | every frame | every frame of both lanes in every top-level test | `make test` |
 | Order and conservation | pt non-increasing with the stated tie-break, emitted + truncated + suppressed = built | every frame of both lanes in every top-level test (NumPy lexsort on pt and id, the input index through the model), each lane with its own counts | `make test` |
 | Backpressure past the output buffer | whole event dropped, flagged and counted, never lost silently | all pass on each lane alone and on both at once (`long_stalls_drop_frames`, `buffer_at_limit`, `pup_lane_stalls_drop_frames`, `main_lane_stalls_pup_unaffected`, `both_lanes_stall`), cover points `FrameDropped`, `FrameFlaggedAfterDrop`, `PupFrameDropped` and `PupFrameFlaggedAfterDrop` reached | `make test`, `make coverage` |
@@ -137,6 +147,12 @@ These targets are missed, or met only in part:
 | PUPPI weight within 2/256 of float64 | at least 99% of neutrals, every miss printed | 100% of 11,233 neutrals, every weight read at the weight unit's output (8,221 also in frames), no miss, and 100% of the 8,225 partially weighted neutrals | `make test` (`puppi_accuracy`) |
 | PUPPI accuracy across the stated median (640 to 1,920) and RMS (256 to 1,024) range | at least 99% of neutrals at each edge and the middle | 100% at all five settings, 2,449 neutrals each, no miss, and no miss among the 1,567 to 1,860 partially weighted per setting | `make test` (`puppi_range_*`) |
 | PUPPI accuracy with a different median and RMS per eta band | at least 99% of neutrals | 100% of 1,345 neutrals in four bands (201 to 607 per band) and of the 945 partially weighted, no miss in any band | `make test` (`puppi_four_bands`) |
+| Jet lane header | at one fixed cycle for every event, at most P + 384 | P + 364 on every event with the lane ready, in every top-level test | `make test` (`test_top_jet` and every top-level test) |
+| Jet lane at full occupancy | 1,000 full events, every lane one frame per cadence, no input stall, latency 256 on the main and PUPPI lanes | 1,000 events, tready never low, one frame per 48 cycles on each of the three lanes, main and PUPPI headers at P + 256 and jet headers at P + 364 on every event | `make test` (`jet_full_occupancy_1000`) |
+| Jets against the textbook loop | every generated event of the jet tests | the jets of every event of every top-level test match an independent NumPy seeded-cone loop | `make test` |
+| HT and MHT accuracy | HT equal to the float64 sum, MHT within 1% or 2 LSB and its phi within 2 LSB of float64 for at least 99% of events with MHT above 10 GeV, every miss printed | HT equal in 603 of 603 frames, 546 of 546 events with MHT above 10 GeV within both tolerances (100%), no miss, worst errors 0.51 LSB on MHT and 0.62 LSB on phi | `make test` (`jet_accuracy`) |
+| Jet lane cases | each case of the test plan bit-exact on all three lanes | all 16 pass (`seed_then_join`, `overlapping_cones`, `jet_across_phi_pi`, `seeds_at_region_edges`, `seventeen_seeds`, `back_to_back_occupancy`, `saturation_and_sums`, `jets_from_dropped_pup_frames`, `jet_lane_stalls_drop_frames`, `main_lane_stalls_jet_unaffected`, `all_lanes_stall`, `jet_settings_commit_mid_run`, `jet_reset_mid_traffic`, `jet_random_initial_state` from random initial state, `jet_full_occupancy_1000`, `jet_accuracy`) | `make test` (`test_top_jet`) |
+| Jet chain and jet framer proofs | the chain at 4 elements and 6 candidates: every valid candidate a seed, a member of exactly one jet or unclustered, joining the first seed whose cone holds it; the jet framer one frame per cadence; each depth stated | full proofs by k-induction (`jet_chain_prove` at depth 3, `jet_chain_prove_rate` and `jet_chain_cone` at depth 4), the jet framer's ready lane at depth 16 at 6 and 20 words and its stalled lane unbounded (abc pdr) at 6 words | `make formal` |
 | The two streams suppress differently (design review P1) | conservation on both frames and both sets of counters | main suppresses 1 and the PUPPI stream 2 in the minimal event, both conserve, and so do `CAND_*` and `PUP_CAND_*` | `make test` (`pup_suppression_differs`) |
 | Halo exchange, single instance | each case of the review (H1 to H4, H6) and of the test plan bit-exact on both lanes, with the output group and the `HALO_` counters | all 13 pass: the active bit rising at phases 0, 8, 9 and one before 0 on each side, back-to-back full events with a side disabled by a commit, geometry and enables rewritten under a leading neighbour and a missing hadronic link, the two ends of the track and muon stores meeting, an active bit cut short, three writes to one store in one cycle, crossing mismatch, missing neighbour, objects in the core and outside the region, phi wrap, one side switched in mid-run, the send rule and `HALO_LATE`, random initial state, and reset in mid-traffic with accesses in the first cycle after it | `make test` (`test_top_halo`) |
 | Halo exchange at full occupancy | 1,000 events with the exchange on both sides, no input stall, one frame per cadence on each lane, latency 256 | 1,000 events, tready never low, one frame per 48 cycles on each lane, every header at phase 0 plus 256, every frame and the output group bit-exact | `make test` (`halo_full_occupancy_1000`) |
