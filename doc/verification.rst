@@ -1432,6 +1432,20 @@ suite.
    * - Jet framer stall proof at a small frame
      - ``jet_framer_stall`` is unbounded at a 6-word frame only. At the full
        20-word frame only the ready lane is proved, to depth 16.
+   * - Gate-level stream test fails on the jet lane
+     - ``make gls`` at revision a83adab: the reset check passes, but the
+       stream test stops at cycle 473 because a jet lane word carries unknown
+       bits, about word 17 (the first sums word) of the first jet frame, in
+       Icarus from X. The RTL tests from random initial state pass, so the
+       likely cause is a register without reset whose unknown value reaches
+       the sums word through gates that Icarus resolves pessimistically. Not
+       diagnosed yet.
+   * - Hold before placement at the jet store
+     - ``make synth`` misses hold by 2.0 ps at BC (TNS -9.9 ps) on five paths
+       from a flop straight to the write address pins of the jet store's
+       register file, whose hold time of 50 ps exceeds the flop's 48 ps
+       clock-to-output delay with no wire. The layout of ``gpf_jet_sums``
+       repairs them (+6.6 ps at BC after routing).
    * - Internal names in the sums test
      - ``test_jet_sums`` reads internal signals to show that the gain waits
        for free multiplier cycles, so it fails if they are renamed.
