@@ -1435,11 +1435,17 @@ suite.
    * - Gate-level stream test fails on the jet lane
      - ``make gls`` at revision a83adab: the reset check passes, but the
        stream test stops at cycle 473 because a jet lane word carries unknown
-       bits, about word 17 (the first sums word) of the first jet frame, in
-       Icarus from X. The RTL tests from random initial state pass, so the
-       likely cause is a register without reset whose unknown value reaches
-       the sums word through gates that Icarus resolves pessimistically. Not
-       diagnosed yet.
+       bits, bits 19:16 of HT in the first sums word of the first jet frame,
+       in Icarus from X. The cause was found on the netlist of
+       ``gpf_jet_sums`` alone with a small testbench: the HT accumulator
+       (``ht_sum_q``) has no reset, and synthesis forms its bits 16 to 19
+       from a carry of the unmasked accumulator, so the first close of an
+       event, which clears the sum, cannot clear an unknown value in a
+       gate-level simulation, although every real value gives the right
+       sum. The RTL tests from random initial state pass. The fix, a reset
+       of the accumulator, changes the unit's synthesized RTL, so it waits
+       for a new layout of the unit and a new ``make synth`` and ``make
+       gls``.
    * - Hold before placement at the jet store
      - ``make synth`` misses hold by 2.0 ps at BC (TNS -9.9 ps) on five paths
        from a flop straight to the write address pins of the jet store's

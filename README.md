@@ -129,8 +129,9 @@ These targets are missed, or met only in part:
 - The jet chain and the jet sums unit are over the plan's budgets of about
   16,000 and 7,000 cells (figures below). The chain is still under the 40,000
   cells of a whole layout.
-- `make gls` fails: the gate-level stream test stops on unknown bits in a
-  word of the first jet frame, in Icarus from X. The reset check passes.
+- `make gls` fails: the gate-level stream test stops on unknown bits of HT
+  in the first jet frame, in Icarus from X, because the HT accumulator has no
+  reset. The reset check passes.
 - `make synth` misses hold by 2.0 ps at BC before placement, on paths from a
   flop straight to the write address of the jet store's register file.
 - The jet chain proof's seeding rule is restated in simulation only in part,
@@ -172,7 +173,7 @@ These targets are missed, or met only in part:
 | Functional cover points | every point of the test plan reached | 151 of 151, among them each lane's drop, dropped flag and truncation, the two selections disagreeing both ways, every exchange case of the test plan, and the jet cases (0, 1, 8 and 16 jets, a lost seed, a take on the cone limit, a saturated jet, each fold of the CORDIC, a jet frame dropped, jets of a dropped PUPPI frame) | `make coverage` |
 | CI run time | about 30 minutes, about 10 for lint, test and elaboration | 47 min 6 s with `JOBS=2` on a clean clone with an empty HOME, held to two cores by `taskset` beside layouts (`make coverage` 29 min 19 s of pytest for 369 tests), at revision ed4b11f, where three fault rows failed and were fixed after. The landing revision passed all five targets in 27 min 19 s with `JOBS=4` on the eight cores of the machine beside a layout | `.ci/run` (`make lint coverage elab mutants formal`) |
 | Synthesized instance, ideal clock and no wire load | the full-size design synthesized and timed | setup +1,085.0 ps (WC), hold -2.0 ps (BC, TNS -9.9 ps) on the flop-to-macro write address pins of the jet store, 416,020 cells, revision a83adab, with one false path from the unbuffered `rst_ni` before placement (layout notes). The layout of `gpf_jet_sums` repairs that hold path (+6.6 ps at BC) | `make synth` |
-| Gate-level netlist | one top-level test passes on the synthesized netlist, and every control output is known after reset from X in Icarus | missed at revision a83adab: every control output, the jet lane's and the exchange output group included, is known and every lane's `tvalid` low after reset from X, but the stream test stops at cycle 473 on a jet lane word with unknown bits, about word 17 (the first sums word) of the first jet frame. The cause is not found yet. Revision ed4b11f passed both tests before the jet lane | `make gls` |
+| Gate-level netlist | one top-level test passes on the synthesized netlist, and every control output is known after reset from X in Icarus | missed at revision a83adab: every control output, the jet lane's and the exchange output group included, is known and every lane's `tvalid` low after reset from X, but the stream test stops at cycle 473 on a jet lane word with unknown bits, bits 19:16 of HT in the first sums word of the first jet frame. The HT accumulator of `gpf_jet_sums` has no reset, and its synthesized carry logic cannot clear an unknown start value in Icarus (known issues). Revision ed4b11f passed both tests before the jet lane | `make gls` |
 | Layout, unit by unit | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC at 320 MHz, separate minimum and maximum delays on all ports (we also hold recovery and removal of `rst_ni`, slew and capacitance) | every unit below, each with its revision | `make pnr BLOCK=<unit>` |
 
 ### Layout of each unit
