@@ -280,10 +280,10 @@ make lint coverage elab mutants formal
 | `make coverage` | The same tests once on coverage models, then line, branch and cover-point coverage per unit, failing under target |
 | `make elab` | Yosys reads the whole design and fails on any latch, loop, undriven or multiply driven net |
 | `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs its test, or proves it equivalent with eqy |
-| `make formal` | SymbiYosys proofs of the sorter, the framer at both tag pairs, the track claim, the register commit, the link receiver and the two-ended store slots |
+| `make formal` | SymbiYosys proofs of the sorter, the framer at both tag pairs, the track claim, the register commit, the link receiver, the two-ended store slots, the jet chain and the jet framer |
 | `make synth` | OpenROAD flow synthesis on ASAP7 at 320 MHz, cells per unit and slack at both corners (outside CI) |
 | `make pnr BLOCK=<unit>` | Places and routes one unit in `build/` to detailed route, times it with extracted parasitics at both corners and prints its figures, failing on any violation (outside CI) |
-| `make gls` | Stream test on both lanes and reset check on the synthesized netlist of `make synth` in Icarus (outside CI) |
+| `make gls` | Stream test on the three lanes and reset check on the synthesized netlist of `make synth` in Icarus (outside CI) |
 
 CI runs the suite once, on the coverage models, so `make coverage` stands in
 for `make test` there and fails on any failed test. `.ci/run` installs make
