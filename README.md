@@ -107,7 +107,7 @@ These targets are missed, or met only in part:
 
 - The ten minutes aimed at for lint, test and elaboration are missed, because
   the pytest session of `make coverage`, which stands in for `make test` in
-  CI, took 29 min 19 s for 369 tests on two cores.
+  CI, took 25 min 55 s for 459 tests with four jobs on eight cores.
 - The commit rules of the register proof are only partly restated as
   concurrent assertions. No assertion requires `commit_now_o` when a commit
   waits with nothing in flight, and the scoreboards check it instead.
@@ -137,8 +137,10 @@ These targets are missed, or met only in part:
 - The jet chain proof's seeding rule is restated in simulation only in part,
   and the jet framer's stall proof runs at a 6-word frame only (known
   issues).
-- The half hour aimed at for the whole CI run is missed: 47 min 6 s on two
-  cores, within the 60 minutes allowed.
+- The half hour aimed at for the whole CI run is missed: 41 min 16 s with
+  four jobs on eight cores, past the 35 minutes set for the jet lane, after
+  two repeated full-occupancy runs were shortened. It was not timed on two
+  cores.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -171,7 +173,7 @@ These targets are missed, or met only in part:
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
 | Line and branch coverage | 90% of lines and branches, every exclusion with a reason (we hold 90% for each RTL file and 95% for the instance) | 100% line in every RTL file, 100% branch except `gpf_puppi_cone.sv` at 97.2% (one arm shown unreachable) and `gpf_framer.sv` at 97.6% (the empty flag queue at a frame, which the queue's assertion forbids), instance 100% line and 99.75% branch, 246 points excluded by the written rule (checker code and functions evaluated at elaboration). Every jet unit is at 100% line and branch | `make coverage` |
 | Functional cover points | every point of the test plan reached | 151 of 151, among them each lane's drop, dropped flag and truncation, the two selections disagreeing both ways, every exchange case of the test plan, and the jet cases (0, 1, 8 and 16 jets, a lost seed, a take on the cone limit, a saturated jet, each fold of the CORDIC, a jet frame dropped, jets of a dropped PUPPI frame) | `make coverage` |
-| CI run time | about 30 minutes, about 10 for lint, test and elaboration | 47 min 6 s with `JOBS=2` on a clean clone with an empty HOME, held to two cores by `taskset` beside layouts (`make coverage` 29 min 19 s of pytest for 369 tests), at revision ed4b11f, where three fault rows failed and were fixed after. The landing revision passed all five targets in 27 min 19 s with `JOBS=4` on the eight cores of the machine beside a layout | `.ci/run` (`make lint coverage elab mutants formal`) |
+| CI run time | about 30 minutes, about 10 for lint, test and elaboration | 41 min 16 s with `JOBS=4` on the eight cores of the machine, on a clean clone with an empty HOME, at revision deab882 (`make coverage` 25 min 55 s of pytest for 459 tests), after two repeated full-occupancy runs were shortened to 200 events (`puppi_full_occupancy`, `pup_full_occupancy`). The earlier revision took 47 min 6 s on two cores | `.ci/run` (`make lint coverage elab mutants formal`) |
 | Synthesized instance, ideal clock and no wire load | the full-size design synthesized and timed | setup +1,085.0 ps (WC), hold -2.0 ps (BC, TNS -9.9 ps) on the flop-to-macro write address pins of the jet store, 416,020 cells, revision a83adab, with one false path from the unbuffered `rst_ni` before placement (layout notes). The layout of `gpf_jet_sums` repairs that hold path (+6.6 ps at BC) | `make synth` |
 | Gate-level netlist | one top-level test passes on the synthesized netlist, and every control output is known after reset from X in Icarus | missed at revision a83adab: every control output, the jet lane's and the exchange output group included, is known and every lane's `tvalid` low after reset from X, but the stream test stops at cycle 473 on a jet lane word with unknown bits, bits 19:16 of HT in the first sums word of the first jet frame. The HT accumulator of `gpf_jet_sums` has no reset, and its synthesized carry logic cannot clear an unknown start value in Icarus (known issues). Revision ed4b11f passed both tests before the jet lane | `make gls` |
 | Layout, unit by unit | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC at 320 MHz, separate minimum and maximum delays on all ports (we also hold recovery and removal of `rst_ni`, slew and capacitance) | every unit below, each with its revision | `make pnr BLOCK=<unit>` |
