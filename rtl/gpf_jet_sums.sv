@@ -54,10 +54,9 @@ module gpf_jet_sums
   logic close_q;
   logic close_first_q;
   logic close_last_q;
-  logic close_bank_q;
-  logic [JetIndexW-1:0] close_index_q;
   logic close_ht_q;
-  jet_t close_jet_q;
+  logic [JetPtW-1:0] close_pt_q;
+  logic signed [PhiW-1:0] close_phi_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -73,16 +72,16 @@ module gpf_jet_sums
     if (jet_close_i) begin
       close_first_q <= jet_index_i == '0;
       close_last_q  <= jet_index_i == LastIndex;
-      close_bank_q  <= close_bank;
-      close_index_q <= jet_index_i;
       close_ht_q    <= ht_in;
-      close_jet_q   <= jet_i;
+      close_pt_q    <= jet_i.pt;
+      close_phi_q   <= jet_i.phi;
     end
   end
 
   // JET STORE
-  // An empty PE is written as an idle word, so the frame reads the jets and
-  // the idle words after them alike.
+  // A jet is written in the cycle it closes, from the chain's output
+  // registers. An empty PE is written as an idle word, so the frame reads the
+  // jets and the idle words after them alike.
   jet_word_t store_word;
   logic store_read;
   logic [StoreAddrW-1:0] store_raddr;
@@ -90,13 +89,13 @@ module gpf_jet_sums
 
   always_comb begin
     store_word = '0;
-    if (close_jet_q.valid) begin
-      store_word.ht        = close_ht_q;
-      store_word.saturated = close_jet_q.saturated;
-      store_word.count     = close_jet_q.count;
-      store_word.phi       = close_jet_q.phi;
-      store_word.eta       = close_jet_q.eta;
-      store_word.pt        = close_jet_q.pt;
+    if (jet_i.valid) begin
+      store_word.ht        = ht_in;
+      store_word.saturated = jet_i.saturated;
+      store_word.count     = jet_i.count;
+      store_word.phi       = jet_i.phi;
+      store_word.eta       = jet_i.eta;
+      store_word.pt        = jet_i.pt;
     end
   end
 
@@ -106,8 +105,8 @@ module gpf_jet_sums
   ) u_store (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (close_q),
-      .waddr_i({close_bank_q, close_index_q}),
+      .we_i   (jet_close_i),
+      .waddr_i({close_bank, jet_index_i}),
       .wdata_i(store_word),
       .re_i   (store_read),
       .raddr_i(store_raddr),
@@ -122,14 +121,22 @@ module gpf_jet_sums
   logic [HtW-1:0] ht_q;
   logic [JetNumW-1:0] ht_jets_q;
 
-  assign ht_sum   = (close_first_q ? '0 : ht_sum_q) + (close_ht_q ? HtW'(close_jet_q.pt) : '0);
+  assign ht_sum   = (close_first_q ? '0 : ht_sum_q) + (close_ht_q ? HtW'(close_pt_q) : '0);
   assign ht_count = (close_first_q ? '0 : ht_count_q) + JetNumW'(close_ht_q);
 
-  always_ff @(posedge clk_i) begin
-    if (close_q) begin
+  // The running sums are reset although an event's first close clears them:
+  // the clear is merged into the adder, so a sum must never hold X.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ht_sum_q   <= '0;
+      ht_count_q <= '0;
+    end else if (close_q) begin
       ht_sum_q   <= ht_sum;
       ht_count_q <= ht_count;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (close_q && close_last_q) begin
       ht_q      <= ht_sum;
       ht_jets_q <= ht_count;
@@ -149,8 +156,7 @@ module gpf_jet_sums
   logic cos_sub_q;
   logic sin_sub_q;
 
-  assign phi_magnitude = close_jet_q.phi[PhiW-1] ? MagnitudeW'(-close_jet_q.phi) :
-      MagnitudeW'(close_jet_q.phi);
+  assign phi_magnitude = close_phi_q[PhiW-1] ? MagnitudeW'(-close_phi_q) : MagnitudeW'(close_phi_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) index_q <= 1'b0;
@@ -161,7 +167,7 @@ module gpf_jet_sums
     if (close_q) begin
       index_first_q <= close_first_q;
       index_last_q  <= close_last_q;
-      index_pt_q    <= close_ht_q ? close_jet_q.pt : '0;
+      index_pt_q    <= close_ht_q ? close_pt_q : '0;
       if (phi_magnitude <= Quarter) begin
         cos_index_q <= QuarterIndexW'(phi_magnitude);
         sin_index_q <= QuarterIndexW'(Quarter - phi_magnitude);
@@ -170,7 +176,7 @@ module gpf_jet_sums
         sin_index_q <= QuarterIndexW'(phi_magnitude - Quarter);
       end
       cos_sub_q <= phi_magnitude <= Quarter;
-      sin_sub_q <= !close_jet_q.phi[PhiW-1];
+      sin_sub_q <= !close_phi_q[PhiW-1];
     end
   end
 
@@ -312,9 +318,17 @@ module gpf_jet_sums
   assign acc_sum = acc_base + $signed(acc_term) + AccW'(product_sub_q);
   assign mht = gain_sum_q[GainSumW-1:MhtW] != '0 ? '1 : gain_sum_q[MhtW-1:0];
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mht_x_sum_q <= '0;
+      mht_y_sum_q <= '0;
+    end else begin
+      if (product_valid_q && !product_axis_q) mht_x_sum_q <= acc_sum;
+      if (product_valid_q && product_axis_q) mht_y_sum_q <= acc_sum;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (product_valid_q && !product_axis_q) mht_x_sum_q <= acc_sum;
-    if (product_valid_q && product_axis_q) mht_y_sum_q <= acc_sum;
     if (product_valid_q && product_last_q && !product_axis_q) begin
       mht_x_q <= MhtXyW'(acc_sum >>> MhtShift);
     end
