@@ -1209,9 +1209,8 @@ close of PE j, the unit runs this schedule:
      - Step
    * - c
      - HT test of the jet with the event's ``ht_threshold`` and ``ht_eta``,
-       the only use of the settings here
-   * - c + 1
-     - Jet word into the store at {parity, j}, an idle word for an empty PE
+       the only use of the settings here, and the jet word with its HT bit
+       into the store at {parity, j}, an idle word for an empty PE
    * - c + 2
      - HT and the HT jet count summed, table indexes formed
    * - c + 3, c + 4

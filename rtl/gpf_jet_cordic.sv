@@ -50,8 +50,14 @@ module gpf_jet_cordic
   assign angle   = fold_q ? QuarterTurn : CordicAngleW'(CordicAngle[iteration_q]);
   assign step    = busy_q && !(fold_q && !x_q[MhtXyW-1]);
 
-  always_ff @(posedge clk_i) begin
-    if (valid_i) begin
+  // The vector is reset because x_q also feeds the gain multiplier's input
+  // multiplexer, which must never see an unknown value.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_q <= '0;
+      y_q <= '0;
+      z_q <= '0;
+    end else if (valid_i) begin
       x_q <= mht_x_i;
       y_q <= mht_y_i;
       z_q <= AngleRound;

@@ -68,13 +68,22 @@ module gpf_jet_sums
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (jet_close_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_first_q <= 1'b0;
+      close_last_q  <= 1'b0;
+      close_ht_q    <= 1'b0;
+    end else if (jet_close_i) begin
       close_first_q <= jet_index_i == '0;
       close_last_q  <= jet_index_i == LastIndex;
       close_ht_q    <= ht_in;
-      close_pt_q    <= jet_i.pt;
-      close_phi_q   <= jet_i.phi;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (jet_close_i) begin
+      close_pt_q  <= jet_i.pt;
+      close_phi_q <= jet_i.phi;
     end
   end
 
@@ -124,8 +133,8 @@ module gpf_jet_sums
   assign ht_sum   = (close_first_q ? '0 : ht_sum_q) + (close_ht_q ? HtW'(close_pt_q) : '0);
   assign ht_count = (close_first_q ? '0 : ht_count_q) + JetNumW'(close_ht_q);
 
-  // The running sums are reset although an event's first close clears them:
-  // the clear is merged into the adder, so a sum must never hold X.
+  // The running sums are reset although an event's first close clears them,
+  // because synthesis merges the clear into the adder.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ht_sum_q   <= '0;
@@ -159,15 +168,26 @@ module gpf_jet_sums
   assign phi_magnitude = close_phi_q[PhiW-1] ? MagnitudeW'(-close_phi_q) : MagnitudeW'(close_phi_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) index_q <= 1'b0;
-    else index_q <= close_q;
+    if (!rst_ni) begin
+      index_q       <= 1'b0;
+      index_first_q <= 1'b0;
+      index_last_q  <= 1'b0;
+      cos_sub_q     <= 1'b0;
+      sin_sub_q     <= 1'b0;
+    end else begin
+      index_q <= close_q;
+      if (close_q) begin
+        index_first_q <= close_first_q;
+        index_last_q  <= close_last_q;
+        cos_sub_q     <= phi_magnitude <= Quarter;
+        sin_sub_q     <= !close_phi_q[PhiW-1];
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (close_q) begin
-      index_first_q <= close_first_q;
-      index_last_q  <= close_last_q;
-      index_pt_q    <= close_ht_q ? close_pt_q : '0;
+      index_pt_q <= close_ht_q ? close_pt_q : '0;
       if (phi_magnitude <= Quarter) begin
         cos_index_q <= QuarterIndexW'(phi_magnitude);
         sin_index_q <= QuarterIndexW'(Quarter - phi_magnitude);
@@ -175,8 +195,6 @@ module gpf_jet_sums
         cos_index_q <= QuarterIndexW'(Half - phi_magnitude);
         sin_index_q <= QuarterIndexW'(phi_magnitude - Quarter);
       end
-      cos_sub_q <= phi_magnitude <= Quarter;
-      sin_sub_q <= !close_phi_q[PhiW-1];
     end
   end
 
@@ -195,18 +213,22 @@ module gpf_jet_sums
     if (!rst_ni) begin
       lookup_sin_q    <= 1'b0;
       quarter_valid_q <= 1'b0;
+      quarter_axis_q  <= 1'b0;
+      quarter_sub_q   <= 1'b0;
+      quarter_first_q <= 1'b0;
+      quarter_last_q  <= 1'b0;
     end else begin
       lookup_sin_q    <= index_q;
       quarter_valid_q <= index_q || lookup_sin_q;
+      quarter_axis_q  <= lookup_sin_q;
+      quarter_sub_q   <= lookup_sin_q ? sin_sub_q : cos_sub_q;
+      quarter_first_q <= index_first_q;
+      quarter_last_q  <= index_last_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    quarter_axis_q  <= lookup_sin_q;
-    quarter_sub_q   <= lookup_sin_q ? sin_sub_q : cos_sub_q;
-    quarter_first_q <= index_first_q;
-    quarter_last_q  <= index_last_q;
-    quarter_q       <= quarter_entry(lookup_sin_q ? sin_index_q : cos_index_q);
+    quarter_q <= quarter_entry(lookup_sin_q ? sin_index_q : cos_index_q);
   end
 
   // CORDIC
@@ -278,19 +300,23 @@ module gpf_jet_sums
       product_valid_q <= 1'b0;
       product_low_q   <= 1'b0;
       product_high_q  <= 1'b0;
+      product_axis_q  <= 1'b0;
+      product_sub_q   <= 1'b0;
+      product_first_q <= 1'b0;
+      product_last_q  <= 1'b0;
     end else begin
       product_valid_q <= quarter_valid_q;
       product_low_q   <= gain_low_slot;
       product_high_q  <= gain_high_slot;
+      product_axis_q  <= quarter_axis_q;
+      product_sub_q   <= quarter_valid_q && quarter_sub_q;
+      product_first_q <= quarter_first_q;
+      product_last_q  <= quarter_last_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    product_axis_q  <= quarter_axis_q;
-    product_sub_q   <= quarter_valid_q && quarter_sub_q;
-    product_first_q <= quarter_first_q;
-    product_last_q  <= quarter_last_q;
-    product_q       <= mul_a * mul_b;
+    product_q <= mul_a * mul_b;
   end
 
   // MHT X AND Y
@@ -318,13 +344,17 @@ module gpf_jet_sums
   assign acc_sum = acc_base + $signed(acc_term) + AccW'(product_sub_q);
   assign mht = gain_sum_q[GainSumW-1:MhtW] != '0 ? '1 : gain_sum_q[MhtW-1:0];
 
+  // The running sums and the low gain product feed the adder, so they are
+  // reset: a clear merged into the adder must never meet an unknown value.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mht_x_sum_q <= '0;
       mht_y_sum_q <= '0;
+      gain_low_q  <= '0;
     end else begin
       if (product_valid_q && !product_axis_q) mht_x_sum_q <= acc_sum;
       if (product_valid_q && product_axis_q) mht_y_sum_q <= acc_sum;
+      if (product_low_q) gain_low_q <= (GainLowW + 1)'(product_q[ProductW-1:GainLowW]) + GainRound;
     end
   end
 
@@ -335,7 +365,6 @@ module gpf_jet_sums
     if (product_valid_q && product_last_q && product_axis_q) begin
       mht_y_q <= MhtXyW'(acc_sum >>> MhtShift);
     end
-    if (product_low_q) gain_low_q <= (GainLowW + 1)'(product_q[ProductW-1:GainLowW]) + GainRound;
     if (product_high_q) gain_sum_q <= acc_sum[GainSumShift+:GainSumW];
   end
 
