@@ -1411,12 +1411,16 @@ suite.
        Each element carries three stages of position and pt and its event's
        settings. The project's own limit of about 30,000 cells per unit is
        not a requirement.
-   * - Seeding rule restated in part
-     - The chain proof's seeding rule is restated in simulation only through
-       ``LostOnlyWhenFull``, ``SeedsInOrder`` and the whole-event checks, and
-       the jet pt and count values only by the proof and the chain's unit
-       test. ``TakeInCone`` runs in simulation only, because the proof cuts
-       the square registers and proves the cone test in a task of its own.
+   * - Cone test proved in a task of its own
+     - ``TakeInCone`` runs in simulation only, because the chain proof cuts
+       the square registers and proves the cone test in ``jet_chain_cone``.
+       The seeding rule runs in simulation as a shadow of the clustering in
+       ``gpf_jet_chain_checks``, written from the specification. Its
+       assertions (``ShadowJetValid``, ``ShadowJetSeed``, ``ShadowJetCount``,
+       ``ShadowJetPt``, ``ShadowJetSaturated``, ``ShadowRecordJets``,
+       ``ShadowUnclustered``, ``ShadowLostSeeds``) were each seen to fire on
+       a deliberate fault in a copy of the chain, run by hand, and these
+       faults are not part of ``test_assertion_faults``.
    * - Jet chain spacing met exactly
      - The chain needs events at least max(Slots + 2, 3 x NumPes) cycles
        apart, which is 48 in the instance, with no margin. The chain's
@@ -1429,9 +1433,15 @@ suite.
      - The PUPPI frames of ``jet_full_occupancy_1000`` hold about 34
        candidates. Only ``seed_then_join`` and ``back_to_back_occupancy``
        give the jet stage 46.
-   * - Jet framer stall proof at a small frame
-     - ``jet_framer_stall`` is unbounded at a 6-word frame only. At the full
-       20-word frame only the ready lane is proved, to depth 16.
+   * - Jet framer stall proof at the full frame rests on harness invariants
+     - ``jet_framer_stall_full`` (cadence 48) and
+       ``jet_framer_stall_full_tight`` (cadence 20) prove the stalled lane at
+       the 20-word frame by k-induction at depth 4. They rely on harness
+       invariants over the buffer content (the tags in the buffer, the read
+       register and the skid) that no concurrent assertion restates, so
+       Verilator does not check them. The unbounded abc pdr proof
+       ``jet_framer_stall`` runs at a 6-word frame. One abc pdr run at the
+       full frame passed in 27 min and is not a task of ``make formal``.
    * - Gate-level stream test fails on the jet lane
      - ``make gls`` at revision a83adab: the reset check passes, but the
        stream test stops at cycle 473 because a jet lane word carries unknown

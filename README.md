@@ -134,9 +134,6 @@ These targets are missed, or met only in part:
   reset. The reset check passes.
 - `make synth` misses hold by 2.0 ps at BC before placement, on paths from a
   flop straight to the write address of the jet store's register file.
-- The jet chain proof's seeding rule is restated in simulation only in part,
-  and the jet framer's stall proof runs at a 6-word frame only (known
-  issues).
 - The half hour aimed at for the whole CI run is missed: 41 min 16 s with
   four jobs on eight cores, past the 35 minutes set for the jet lane, after
   two repeated full-occupancy runs were shortened. It was not timed on two
@@ -159,7 +156,7 @@ These targets are missed, or met only in part:
 | Jets against the textbook loop | every generated event of the jet tests | the jets of every event of every top-level test match an independent NumPy seeded-cone loop | `make test` |
 | HT and MHT accuracy | HT equal to the float64 sum, MHT within 1% or 2 LSB and its phi within 2 LSB of float64 for at least 99% of events with MHT above 10 GeV, every miss printed | HT equal in 603 of 603 frames, 546 of 546 events with MHT above 10 GeV within both tolerances (100%), no miss, worst errors 0.51 LSB on MHT and 0.62 LSB on phi | `make test` (`jet_accuracy`) |
 | Jet lane cases | each case of the test plan bit-exact on all three lanes | all 16 pass (`seed_then_join`, `overlapping_cones`, `jet_across_phi_pi`, `seeds_at_region_edges`, `seventeen_seeds`, `back_to_back_occupancy`, `saturation_and_sums`, `jets_from_dropped_pup_frames`, `jet_lane_stalls_drop_frames`, `main_lane_stalls_jet_unaffected`, `all_lanes_stall`, `jet_settings_commit_mid_run`, `jet_reset_mid_traffic`, `jet_random_initial_state` from random initial state, `jet_full_occupancy_1000`, `jet_accuracy`) | `make test` (`test_top_jet`) |
-| Jet chain and jet framer proofs | the chain at 4 elements and 6 candidates: every valid candidate a seed, a member of exactly one jet or unclustered, joining the first seed whose cone holds it; the jet framer one frame per cadence; each depth stated | full proofs by k-induction (`jet_chain_prove` at depth 3, `jet_chain_prove_rate` and `jet_chain_cone` at depth 4), the jet framer's ready lane at depth 16 at 6 and 20 words and its stalled lane unbounded (abc pdr) at 6 words | `make formal` |
+| Jet chain and jet framer proofs | the chain at 4 elements and 6 candidates: every valid candidate a seed, a member of exactly one jet or unclustered, joining the first seed whose cone holds it; the jet framer one frame per cadence; each depth stated | full proofs by k-induction (`jet_chain_prove` at depth 3, `jet_chain_prove_rate` and `jet_chain_cone` at depth 4), the jet framer's ready lane at depth 16 at 6 and 20 words, its stalled lane unbounded (abc pdr) at 6 words and by k-induction at depth 4 at 20 words with cadences of 48 and 20 | `make formal` |
 | The two streams suppress differently (design review P1) | conservation on both frames and both sets of counters | main suppresses 1 and the PUPPI stream 2 in the minimal event, both conserve, and so do `CAND_*` and `PUP_CAND_*` | `make test` (`pup_suppression_differs`) |
 | Halo exchange, single instance | each case of the review (H1 to H4, H6) and of the test plan bit-exact on both lanes, with the output group and the `HALO_` counters | all 13 pass: the active bit rising at phases 0, 8, 9 and one before 0 on each side, back-to-back full events with a side disabled by a commit, geometry and enables rewritten under a leading neighbour and a missing hadronic link, the two ends of the track and muon stores meeting, an active bit cut short, three writes to one store in one cycle, crossing mismatch, missing neighbour, objects in the core and outside the region, phi wrap, one side switched in mid-run, the send rule and `HALO_LATE`, random initial state, and reset in mid-traffic with accesses in the first cycle after it | `make test` (`test_top_halo`) |
 | Halo exchange at full occupancy | 1,000 events with the exchange on both sides, no input stall, one frame per cadence on each lane, latency 256 | 1,000 events, tready never low, one frame per 48 cycles on each lane, every header at phase 0 plus 256, every frame and the output group bit-exact | `make test` (`halo_full_occupancy_1000`) |
@@ -168,7 +165,7 @@ These targets are missed, or met only in part:
 | One-line RTL faults caught | 30 faults drawn across the units, half in control logic, each killed or proved equivalent, at most two waived | 87 faults, 40 in control logic, of which 77 killed, 8 proved equivalent by eqy and 2 waived (M14, M31). The nineteen newest (M76 to M94) were drawn by the script from the lines that the jet lane added or changed, twelve of them in control logic: 17 are killed and 2 (M77, M78, a wrap and a sign test at a value whose magnitude is the same either way) proved equivalent. M27 and M69 left the table earlier because their lines are gone. M56 was written by hand for `puppi_four_bands` | `make mutants` |
 | Sorter order and conservation, one frame per cadence | proved at 4 slots and 6 inputs, and for the framer, each at a stated depth | full proofs (sorter depth 12, framer depth 16 and unbounded PDR, at the main and at the PUPPI tags) | `make formal` |
 | Track claim, register commit, link receiver, jet chain | proved at small sizes | full proofs (track claim at 4 objects and 8 tracks with k-induction depth 17, commit token over both settings ports at depth 3, receiver at every link size at depth 4), with reachability covers | `make formal` |
-| Proved properties as concurrent assertions | every property also written as concurrent SVA and run in Verilator | every property, three of them in checkers bound into their units (`ShadowAtCommit`, `EventConfigAtStart`, `HeaderView`, `ObjectData`), each shown to fire on a deliberate fault in a copy (`test_assertion_faults`). The commit outputs of the register proof are checked where they change but not where the rules require a change. The jet chain's rules run as `TakeInCone`, `EverySlotOnce` and the checks of its bound checker, each fired by a deliberate fault in a copy, but its seeding rule is restated only in part | `make formal`, `make test` |
+| Proved properties as concurrent assertions | every property also written as concurrent SVA and run in Verilator | every property, three of them in checkers bound into their units (`ShadowAtCommit`, `EventConfigAtStart`, `HeaderView`, `ObjectData`), each shown to fire on a deliberate fault in a copy (`test_assertion_faults`). The commit outputs of the register proof are checked where they change but not where the rules require a change. The jet chain's rules run as `TakeInCone`, `EverySlotOnce` and the checks of its bound checker, which holds a shadow of the seeding rule that checks every closing jet and event record. Its shadow checks were seen to fire on deliberate faults in a copy, run by hand and not in `test_assertion_faults` | `make formal`, `make test` |
 | Lint of the simulation and synthesis builds | Verilator `-Wall` and slang clean on each shipped build, every waiver with a reason, RTL formatted with Verible | clean on both builds, two waivers with reasons, and every file of `rtl/` and every SystemVerilog file of `dv/` as Verible formats it | `make lint` |
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
 | Line and branch coverage | 90% of lines and branches, every exclusion with a reason (we hold 90% for each RTL file and 95% for the instance) | 100% line in every RTL file, 100% branch except `gpf_puppi_cone.sv` at 97.2% (one arm shown unreachable) and `gpf_framer.sv` at 97.6% (the empty flag queue at a frame, which the queue's assertion forbids), instance 100% line and 99.75% branch, 246 points excluded by the written rule (checker code and functions evaluated at elaboration). Every jet unit is at 100% line and branch | `make coverage` |
