@@ -126,8 +126,10 @@ Test levels
        of its unit, with the gap in the commit rules given in the known
        issues. Three of them sit in checkers bound into the unit from
        ``dv/tests/checks`` rather than in the RTL: the comparison with the
-       content at the ``COMMIT`` write in the register proof
-       (``ShadowAtCommit``, ``EventConfigAtStart``), and the header view
+       content at the ``COMMIT`` write and the changes that the commit rules
+       call for in the register proof (``ShadowAtCommit``,
+       ``EventConfigAtStart``, ``CommitNowWhenIdle``, ``PendingAfterCommit``,
+       ``BusyAfterCommit``, ``GuardedWriteAccepted``), and the header view
        (``HeaderView``) and the object data (``ObjectData``) in the receiver
        proof. ``dv/common/runner.py`` adds each checker to every build that
        holds its unit, the coverage models included.
@@ -161,7 +163,17 @@ show.
      - ``in_flight_q == '0`` in place of ``!= '0`` in the test for an event
        in flight, so a commit never applies at once while nothing is in
        flight
-     - ``EventConfigAtStart``, the only failing assertion of the run
+     - ``CommitNowWhenIdle``, and ``EventConfigAtStart`` at the next event
+   * - ``gpf_regs.sv``
+     - Any write with bit 0 set commits, so a shadow write raises
+       ``commit_pending_o``
+     - ``PendingAfterCommit``
+   * - ``gpf_regs.sv``
+     - An event start raises ``COMMIT_BUSY`` without a ``COMMIT`` write
+     - ``BusyAfterCommit``, on the next ``STATUS`` read
+   * - ``gpf_regs.sv``
+     - Shadow and ``COMMIT`` writes refused whether or not a commit is busy
+     - ``GuardedWriteAccepted``
 
 Top-level test list
 -------------------
@@ -1272,16 +1284,16 @@ suite.
    * - Commit rules partly restated in simulation
      - The register proof checks that ``commit_pending_o``, ``COMMIT_BUSY``
        and ``commit_now_o`` follow the commit rules in every cycle. The
-       assertions of ``gpf_regs.sv`` check each change that happens, but
-       none requires ``commit_now_o`` when a commit waits with nothing in
-       flight, forbids ``commit_pending_o`` or ``COMMIT_BUSY`` from rising
-       without a ``COMMIT`` write, or forbids ``pslverr_o`` on a shadow
-       write while not busy. The fault that keeps a commit from applying
-       at once passes every RTL assertion in ``test_assertion_faults`` and
-       is caught only by ``EventConfigAtStart``, and only because that
-       stimulus starts an event without a take. The scoreboards of
-       ``test_regs`` and of the top-level tests compare these outputs with
-       the model in every cycle.
+       assertions of ``gpf_regs.sv`` check each change that happens, and
+       ``gpf_regs_checks`` checks from the ports the changes that the rules
+       call for (``CommitNowWhenIdle``, ``PendingAfterCommit``,
+       ``BusyAfterCommit``, ``GuardedWriteAccepted``). ``COMMIT_BUSY`` has no
+       port, so ``BusyAfterCommit`` sees it only on ``STATUS`` reads. A rise
+       of the bit between two reads is caught only by the scoreboards of
+       ``test_regs`` and of the top-level tests, which compare these outputs
+       with the model in every cycle. The checker counts an event in flight
+       from its ``evt_start_i`` to its ``frame_done_i``, so
+       ``CommitNowWhenIdle`` relies on the framer to report every event once.
    * - Bound checkers read ports only
      - ``ObjectData`` takes the parity of the open event from
        ``hdr_accept_o`` and leaves a wrong accept to ``HeaderRule``.

@@ -11,9 +11,12 @@ module gpf_regs_checks
     input logic      [31:0] pwdata_i,
     input logic      [ 3:0] pstrb_i,
     input logic             pready_o,
+    input logic      [31:0] prdata_o,
+    input logic             pslverr_o,
     input cfg_t             cfg_o,
     input halo_cfg_t        halo_cfg_o,
     input jet_cfg_t         jet_cfg_o,
+    input logic             commit_pending_o,
     input logic             commit_take_i,
     input logic             commit_now_o,
     input logic             evt_start_i,
@@ -24,6 +27,8 @@ module gpf_regs_checks
   `include "gpf_assert.svh"
 
   localparam logic [9:0] CommitWord = 10'h003;  // COMMIT at 0x00C
+  localparam logic [9:0] StatusWord = 10'h004;  // STATUS at 0x010
+  localparam int unsigned StatusBusyBit = 1;
   localparam int unsigned InFlightW = 4;
   localparam logic [1:0] AgeSettled = 2'd2;
 
@@ -42,7 +47,7 @@ module gpf_regs_checks
 
   logic unused_bits;
 
-  assign unused_bits = ^{paddr_i[1:0], pwdata_i[31:1], pstrb_i[3:1]};
+  assign unused_bits = ^{paddr_i[1:0], pwdata_i[31:1], pstrb_i[3:1], prdata_o[31:2], prdata_o[0]};
 
   `GPF_CHECK_RESET(check_rst_n)
 
@@ -58,6 +63,9 @@ module gpf_regs_checks
 
   assign commit_write = psel_i && penable_i && pready_o && pwrite_i && paddr_i[11:2] == CommitWord &&
                         pstrb_i[0] && pwdata_i[0] && !busy_q;
+
+  // An event is in flight from its evt_start_i to its frame_done_i, both
+  // cycles included. A take stands for a start that has not come yet.
   assign apply_now = open_q && !commit_take_i && in_flight_q == '0 && !evt_start_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -71,6 +79,28 @@ module gpf_regs_checks
       busy_q      <= commit_write || (busy_q && !(frame_done_i && frame_commit_i) && !apply_now);
       now_q       <= apply_now;
       in_flight_q <= in_flight_q + InFlightW'(evt_start_i) - InFlightW'(frame_done_i);
+    end
+  end
+
+  // ACCESSES AGAINST THE COMMIT
+  // Guarded words are the S registers of the map (0x040 to 0x0D0 and the
+  // resolution tables at 0x100 to 0x17C) and COMMIT.
+  logic guarded_write;
+  logic status_read;
+  logic write_q;  // COMMIT write in the previous cycle
+  logic pending_q;
+
+  assign guarded_write = psel_i && penable_i && pready_o && pwrite_i &&
+                         paddr_i[11:2] inside {CommitWord, [10'h010 : 10'h034], [10'h040 : 10'h05F]};
+  assign status_read = psel_i && penable_i && pready_o && !pwrite_i && paddr_i[11:2] == StatusWord;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q   <= 1'b0;
+      pending_q <= 1'b0;
+    end else begin
+      write_q   <= commit_write;
+      pending_q <= commit_pending_o;
     end
   end
 
@@ -122,6 +152,11 @@ module gpf_regs_checks
   `GPF_ASSERT(ShadowAtCommit, !(busy_q || now_q || commit_now_o) || shadow == committed_q, clk_i,
               check_rst_n)
   `GPF_ASSERT(EventConfigAtStart, !evt_start_i || event_cfg == expected_cfg, clk_i, check_rst_n)
+  `GPF_ASSERT(CommitNowWhenIdle, !now_q || commit_now_o, clk_i, check_rst_n)
+  `GPF_ASSERT(PendingAfterCommit, !commit_pending_o || pending_q || write_q, clk_i, check_rst_n)
+  `GPF_ASSERT(BusyAfterCommit, !(status_read && prdata_o[StatusBusyBit]) || busy_q, clk_i,
+              check_rst_n)
+  `GPF_ASSERT(GuardedWriteAccepted, !(guarded_write && !busy_q) || !pslverr_o, clk_i, check_rst_n)
 
 endmodule
 

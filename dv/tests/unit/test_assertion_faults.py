@@ -15,7 +15,7 @@ from test_regs import REG, arm_reset
 HERE = Path(__file__).parent
 FRONT_RTL = ["gpf_pkg.sv", "gpf_cadence.sv", "gpf_link_rx.sv"]
 REGS_RTL = ["gpf_pkg.sv", "gpf_counter.sv", "gpf_regs_counters.sv", "gpf_regs.sv"]
-REGS_TESTS = ["shadow_write_after_commit", "event_after_immediate_commit"]
+REGS_TESTS = ["shadow_write_after_commit", "event_after_immediate_commit", "status_around_commit"]
 SLOTS_RTL = ["gpf_pkg.sv", "gpf_store_slots.sv"]
 SLOTS_CAPACITY = 4
 
@@ -63,6 +63,27 @@ IMMEDIATE_FAULT = (
     "rtl/gpf_regs.sv",
     "assign event_active = (in_flight_q != '0) | evt_start_i;",
     "assign event_active = (in_flight_q == '0) | evt_start_i;",
+)
+
+# Any write with bit 0 set commits, so a shadow write raises COMMIT_PENDING
+PENDING_FAULT = (
+    "rtl/gpf_regs.sv",
+    "assign commit_write = write_ok & commit_select & pstrb_i[0] & pwdata_i[0];",
+    "assign commit_write = write_ok & pstrb_i[0] & pwdata_i[0];",
+)
+
+# An event start raises COMMIT_BUSY without a COMMIT write
+BUSY_FAULT = (
+    "rtl/gpf_regs.sv",
+    "busy_d = busy_q;",
+    "busy_d = busy_q | evt_start_i;",
+)
+
+# Shadow and COMMIT writes are refused whether or not a commit is busy
+REFUSAL_FAULT = (
+    "rtl/gpf_regs.sv",
+    "(pwrite_i & guarded & busy_q)",
+    "(pwrite_i & guarded)",
 )
 
 # Store slot faults, each with the check of gpf_store_slots_checks that must fire
@@ -159,6 +180,17 @@ async def write(dut, name, data):
     dut.pwrite_i.value = 0
 
 
+async def read(dut, name):
+    dut.paddr_i.value = REG[name].offset
+    dut.pwrite_i.value = 0
+    dut.psel_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.psel_i.value = 0
+    dut.penable_i.value = 0
+
+
 async def pulse(dut, **inputs):
     for name, value in inputs.items():
         getattr(dut, name).value = value
@@ -198,6 +230,20 @@ async def event_after_immediate_commit(dut):
     await pulse(dut, evt_start_i=1)
     await pulse(dut, frame_done_i=1)
     await idle(dut, 4)
+
+
+@cocotb.test()
+async def status_around_commit(dut):
+    # STATUS is read after an event start, then while a commit waits and after it applies
+    await start_regs(dut)
+    await pulse(dut, evt_start_i=1)
+    await read(dut, "STATUS")
+    await write(dut, "COMMIT", 1)
+    await read(dut, "STATUS")
+    await pulse(dut, frame_done_i=1)
+    await idle(dut, 2)
+    await read(dut, "STATUS")
+    await idle(dut, 2)
 
 
 # STORE SLOT STIMULUS
@@ -271,8 +317,8 @@ def failed_assertions(output):
             for time, name in re.findall(r"\[(\d+)\] %Error: \S+ Assertion failed in (\S+?):", output)]
 
 
-def first_failures(folder, capfd, fault, name, toplevel, rtl_files, testcase):
-    """Run the stimulus on a faulted copy and return the assertions that fail first.
+def faulted_failures(folder, capfd, fault, name, toplevel, rtl_files, testcase):
+    """Run the stimulus on a faulted copy and return (time, name) of every failed assertion.
 
     The run goes on past the first failure, because Verilator stops after the
     first assertion it reports and would hide another one of the same cycle.
@@ -291,6 +337,12 @@ def first_failures(folder, capfd, fault, name, toplevel, rtl_files, testcase):
         )
     failed = failed_assertions(capfd.readouterr().out)
     assert failed, "the faulted run stopped without an assertion message"
+    return failed
+
+
+def first_failures(*args):
+    """Names of the assertions that fail first on a faulted copy."""
+    failed = faulted_failures(*args)
     first = min(time for time, _ in failed)
     return [name for time, name in failed if time == first]
 
@@ -358,10 +410,32 @@ def test_shadow_at_commit_fires_on_ignored_commit(tmp_path, capfd, no_coverage):
     assert first == ["tb_regs.u_regs.u_checks.ShadowAtCommit"], first
 
 
-def test_event_config_fires_without_immediate_commit(tmp_path, capfd, no_coverage):
-    first = first_failures(tmp_path, capfd, IMMEDIATE_FAULT, "event_config", "tb_regs", REGS_RTL,
+def test_commit_now_fires_without_immediate_commit(tmp_path, capfd, no_coverage):
+    # The commit misses its commit_now_o first, and the event after it then starts with old settings
+    failed = faulted_failures(tmp_path, capfd, IMMEDIATE_FAULT, "commit_now", "tb_regs", REGS_RTL,
+                              "event_after_immediate_commit")
+    first = min(time for time, _ in failed)
+    names = [name for time, name in failed if time == first]
+    assert names == ["tb_regs.u_regs.u_checks.CommitNowWhenIdle"], failed
+    assert "tb_regs.u_regs.u_checks.EventConfigAtStart" in {name for _, name in failed}, failed
+
+
+def test_pending_fires_on_shadow_write(tmp_path, capfd, no_coverage):
+    first = first_failures(tmp_path, capfd, PENDING_FAULT, "pending", "tb_regs", REGS_RTL,
                            "event_after_immediate_commit")
-    assert first == ["tb_regs.u_regs.u_checks.EventConfigAtStart"], first
+    assert first == ["tb_regs.u_regs.u_checks.PendingAfterCommit"], first
+
+
+def test_busy_fires_on_start_without_commit(tmp_path, capfd, no_coverage):
+    first = first_failures(tmp_path, capfd, BUSY_FAULT, "busy", "tb_regs", REGS_RTL,
+                           "status_around_commit")
+    assert first == ["tb_regs.u_regs.u_checks.BusyAfterCommit"], first
+
+
+def test_guarded_write_fires_on_refusal_while_idle(tmp_path, capfd, no_coverage):
+    first = first_failures(tmp_path, capfd, REFUSAL_FAULT, "guarded_write", "tb_regs", REGS_RTL,
+                           "event_after_immediate_commit")
+    assert first == ["tb_regs.u_regs.u_checks.GuardedWriteAccepted"], first
 
 
 def test_store_slots_passes_unmodified():
