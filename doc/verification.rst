@@ -1445,15 +1445,21 @@ suite.
      - The PUPPI frames of ``jet_full_occupancy_1000`` hold about 34
        candidates. Only ``seed_then_join`` and ``back_to_back_occupancy``
        give the jet stage 46.
-   * - Jet framer stall proof at the full frame rests on harness invariants
+   * - Jet framer stall proof at the full frame is k-induction at depth 4
      - ``jet_framer_stall_full`` (cadence 48) and
        ``jet_framer_stall_full_tight`` (cadence 20) prove the stalled lane at
-       the 20-word frame by k-induction at depth 4. They rely on harness
-       invariants over the buffer content (the tags in the buffer, the read
-       register and the skid) that no concurrent assertion restates, so
-       Verilator does not check them. The unbounded abc pdr proof
-       ``jet_framer_stall`` runs at a 6-word frame. One abc pdr run at the
-       full frame passed in 27 min and is not a task of ``make formal``.
+       the 20-word frame by k-induction at depth 4. The invariants that close
+       the induction are also concurrent assertions of ``gpf_frame_buffer``
+       (``ReadyLaneSkidEmpty``, ``ReadyLaneAvail``, ``ReadRegisterTag``,
+       ``SkidFirstTag``, ``SkidSecondTag``, ``HeaderWaitingTag`` and
+       ``TrailerWaitingTag``), so Verilator checks them in every simulation
+       of both framers. In the macro build the buffer tags are read from the
+       reference copy of ``gpf_ram_1r1w``, not from the macro array. The
+       harness's grid conditions of the ready lane (valid exactly in the
+       frame cycles, every strobe writes) have no RTL counterpart. The
+       unbounded abc pdr proof ``jet_framer_stall`` runs at a 6-word frame.
+       One abc pdr run at the full frame passed in 27 min and is not a task
+       of ``make formal``.
    * - Gate-level stream test fails on the jet lane
      - ``make gls`` at revision a83adab: the reset check passes, but the
        stream test stops at cycle 473 because a jet lane word carries unknown

@@ -243,4 +243,63 @@ module gpf_frame_buffer #(
   `GPF_ASSERT_KNOWN(LaneDataKnown, tvalid_o ? tdata_o : '0)
 `endif
 
+`ifndef SYNTHESIS
+  // READY LANE
+  `GPF_ASSERT(ReadyLaneSkidEmpty, stalled_q || skid_count_q == '0)
+  `GPF_ASSERT(ReadyLaneAvail, stalled_q || avail_q == BacklogW'(write_line_q[0]))
+
+  // TAGS ON THE WAY TO THE LANE
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic tag_holds(logic [WordIndexW-1:0] word, logic [WordW-1:0] data);
+    if (word == '0) return data[WordW-1-:8] == HeaderTag;
+    if (word == LastWord) return data[31:24] == TrailerTag;
+    return 1'b1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic waiting(int unsigned addr, logic [BufAddrW-1:0] raddr,
+                                   logic [BacklogW-1:0] avail);
+    int unsigned distance;
+    distance = (addr >= int'(raddr)) ? addr - int'(raddr) : addr + BufferWords - int'(raddr);
+    return distance < int'(avail);
+  endfunction
+
+  logic [WordIndexW-1:0] read_register_word;
+  logic [WordIndexW-1:0] skid_first_word;
+  logic [WordIndexW-1:0] skid_second_word;
+
+  assign read_register_word = word_after(read_word_q, FrameWords - 1);
+  assign skid_first_word = word_after(lane_word_q, 1);
+  assign skid_second_word = word_after(lane_word_q, 2);
+
+  `GPF_ASSERT(ReadRegisterTag, !inflight_q || tag_holds(read_register_word, buf_rdata))
+  `GPF_ASSERT(SkidFirstTag, skid_count_q == '0 || tag_holds(skid_first_word, skid_data_q[0]))
+  `GPF_ASSERT(SkidSecondTag, skid_count_q < 2'd2 || tag_holds(skid_second_word, skid_data_q[1]))
+
+  // The macro build has no behavioural array, so the reference copy of the
+  // wrapper, which the macro read data is checked against, is read instead.
+  for (genvar frame = 0; frame < 2; frame++) begin : gen_buffer_tags
+    localparam int unsigned HeaderAddr = frame * FrameWords;
+    localparam int unsigned TrailerAddr = HeaderAddr + FrameWords - 1;
+
+    logic [7:0] header_tag;
+    logic [7:0] trailer_tag;
+    logic       header_waiting;
+    logic       trailer_waiting;
+
+`ifdef GPF_MACRO_RAM
+    assign header_tag  = u_buffer.shadow_q[HeaderAddr][WordW-1-:8];
+    assign trailer_tag = u_buffer.shadow_q[TrailerAddr][31:24];
+`else
+    assign header_tag  = u_buffer.mem_q[HeaderAddr][WordW-1-:8];
+    assign trailer_tag = u_buffer.mem_q[TrailerAddr][31:24];
+`endif
+    assign header_waiting  = waiting(HeaderAddr, buf_raddr_q, avail_q);
+    assign trailer_waiting = waiting(TrailerAddr, buf_raddr_q, avail_q);
+
+    `GPF_ASSERT(HeaderWaitingTag, !header_waiting || header_tag == HeaderTag)
+    `GPF_ASSERT(TrailerWaitingTag, !trailer_waiting || trailer_tag == TrailerTag)
+  end
+`endif
+
 endmodule
