@@ -1474,12 +1474,6 @@ suite.
        of the accumulator, changes the unit's synthesized RTL, so it waits
        for a new layout of the unit and a new ``make synth`` and ``make
        gls``.
-   * - Hold before placement at the jet store
-     - ``make synth`` misses hold by 2.0 ps at BC (TNS -9.9 ps) on five paths
-       from a flop straight to the write address pins of the jet store's
-       register file, whose hold time of 50 ps exceeds the flop's 48 ps
-       clock-to-output delay with no wire. The layout of ``gpf_jet_sums``
-       repairs them (+6.6 ps at BC after routing).
    * - Internal names in the sums test
      - ``test_jet_sums`` reads internal signals to show that the gain waits
        for free multiplier cycles, so it fails if they are renamed.

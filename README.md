@@ -132,8 +132,6 @@ These targets are missed, or met only in part:
 - `make gls` fails: the gate-level stream test stops on unknown bits of HT
   in the first jet frame, in Icarus from X, because the HT accumulator has no
   reset. The reset check passes.
-- `make synth` misses hold by 2.0 ps at BC before placement, on paths from a
-  flop straight to the write address of the jet store's register file.
 - The half hour aimed at for the whole CI run is missed: 41 min 16 s with
   four jobs on eight cores, past the 35 minutes set for the jet lane, after
   two repeated full-occupancy runs were shortened. It was not timed on two
@@ -171,7 +169,7 @@ These targets are missed, or met only in part:
 | Line and branch coverage | 90% of lines and branches, every exclusion with a reason (we hold 90% for each RTL file and 95% for the instance) | 100% line in every RTL file, 100% branch except `gpf_puppi_cone.sv` at 97.2% (one arm shown unreachable) and `gpf_framer.sv` at 97.6% (the empty flag queue at a frame, which the queue's assertion forbids), instance 100% line and 99.75% branch, 246 points excluded by the written rule (checker code and functions evaluated at elaboration). Every jet unit is at 100% line and branch | `make coverage` |
 | Functional cover points | every point of the test plan reached | 151 of 151, among them each lane's drop, dropped flag and truncation, the two selections disagreeing both ways, every exchange case of the test plan, and the jet cases (0, 1, 8 and 16 jets, a lost seed, a take on the cone limit, a saturated jet, each fold of the CORDIC, a jet frame dropped, jets of a dropped PUPPI frame) | `make coverage` |
 | CI run time | about 30 minutes, about 10 for lint, test and elaboration | 41 min 16 s with `JOBS=4` on the eight cores of the machine, on a clean clone with an empty HOME, at revision deab882 (`make coverage` 25 min 55 s of pytest for 459 tests), after two repeated full-occupancy runs were shortened to 200 events (`puppi_full_occupancy`, `pup_full_occupancy`). The earlier revision took 47 min 6 s on two cores | `.ci/run` (`make lint coverage elab mutants formal`) |
-| Synthesized instance, ideal clock and no wire load | the full-size design synthesized and timed | setup +1,085.0 ps (WC), hold -2.0 ps (BC, TNS -9.9 ps) on the flop-to-macro write address pins of the jet store, 416,020 cells, revision a83adab, with one false path from the unbuffered `rst_ni` before placement (layout notes). The layout of `gpf_jet_sums` repairs that hold path (+6.6 ps at BC) | `make synth` |
+| Synthesized instance, ideal clock and no wire load | the full-size design synthesized and timed | setup +1,085.0 ps (WC), hold +1.3 ps (BC), 415,823 cells, revision 4ea0f99, with one false path from the unbuffered `rst_ni` before placement (layout notes) | `make synth` |
 | Gate-level netlist | one top-level test passes on the synthesized netlist, and every control output is known after reset from X in Icarus | missed at revision a83adab: every control output, the jet lane's and the exchange output group included, is known and every lane's `tvalid` low after reset from X, but the stream test stops at cycle 473 on a jet lane word with unknown bits, bits 19:16 of HT in the first sums word of the first jet frame. The HT accumulator of `gpf_jet_sums` has no reset, and its synthesized carry logic cannot clear an unknown start value in Icarus (known issues). Revision ed4b11f passed both tests before the jet lane | `make gls` |
 | Layout, unit by unit | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC at 320 MHz, separate minimum and maximum delays on all ports (we also hold recovery and removal of `rst_ni`, slew and capacitance) | every unit below, each with its revision | `make pnr BLOCK=<unit>` |
 
@@ -197,7 +195,7 @@ unchanged since the revision named. Cells leave out fill and tap cells.
 | `gpf_sorter` (both lanes) | +400.1 | +32.1 | 19,852 | 2,859 | 0 | d087316 |
 | `gpf_puppi_weight` | +359.4 | +2.7 | 14,398 | 2,608 | 0 | cae2dce |
 | `gpf_regionizer` | +429.0 | +11.1 | 9,054 | 1,239 | 0 | ed4b11f |
-| `gpf_jet_sums` | +413.0 | +6.6 | 8,129 | 1,278 | 0 | 8e6185b |
+| `gpf_jet_sums` | +431.2 | +9.1 | 8,443 | 1,290 | 0 | 4ea0f99 |
 | `gpf_halo_rx` (one layout for both sides) | +391.5 | +11.4 | 5,747 | 987 | 0 | 6d8382c |
 | `gpf_mu_linker` | +437.4 | +10.4 | 5,465 | 683 | 0 | cae2dce |
 | `gpf_packer` | +369.9 | +13.7 | 5,141 | 707 | 0 | bd3b167 |
@@ -223,14 +221,13 @@ constants), so they share these layouts.
 
 ### Synthesis
 
-`make synth` at revision a83adab gave 416,020 cells for the instance,
-with +1,085.0 ps of setup slack at WC on an ideal clock with no wire load, so
-this slack shows the logic depth only. Hold misses by 2.0 ps at BC (TNS
--9.9 ps) on five paths from a flop straight to the write address pins of the
-jet store's register file, whose hold time of 50 ps exceeds the flop's
-clock-to-output delay of 48 ps before any wire or buffer is added. The
-layout of `gpf_jet_sums` repairs them, with +6.6 ps of hold slack at BC after
-routing, and `make synth` reports the miss as a failure.
+`make synth` at revision 4ea0f99 gave 415,823 cells for the instance,
+with +1,085.0 ps of setup slack at WC and +1.3 ps of hold slack at BC on an
+ideal clock with no wire load, so these slacks show the logic depth only.
+The jet store takes its write address and data from the chain's output
+registers through the unit's own logic, because a flop of the unit driving
+the register file's write address pins alone missed the macro's 50 ps hold
+time by 2 ps before placement.
 Before placement `rst_ni` is one unbuffered net to every reset pin, so that
 timing has one false path, from `rst_ni`, which also feeds the data pin of the
 exchange's reset synchronizer. The layout of `gpf_regionizer` times that path
@@ -249,7 +246,7 @@ minimum and a maximum delay, and it has no timing exception.
 | `gpf_sorter` | 2 (both lanes) | 20,985 each |
 | `gpf_puppi_weight` | 1 | 12,146 |
 | `gpf_halo_rx` (4 locate units) | 2 (both sides) | 8,617 each |
-| `gpf_jet_sums` (jet store, table, CORDIC) | 1 | 8,388 |
+| `gpf_jet_sums` (jet store, table, CORDIC) | 1 | 8,287 |
 | `gpf_regionizer` (4 locate units, send tap) | 1 | 8,281 |
 | `gpf_mu_linker` (claim network) | 1 | 4,807 |
 | `gpf_framer` | 2 (both lanes) | 3,851 (main) and 4,095 (PUPPI, with the tap) |
