@@ -174,6 +174,21 @@ show.
    * - ``gpf_regs.sv``
      - Shadow and ``COMMIT`` writes refused whether or not a commit is busy
      - ``GuardedWriteAccepted``
+   * - ``gpf_jet_pe.sv``
+     - A taken candidate also goes on to the next element
+     - ``ShadowUnclustered`` and ``EverySlotOnce`` together, on the event
+       record
+   * - ``gpf_jet_pe.sv``
+     - ``&`` in place of ``|`` in ``saturated_next``, so the saturated flag
+       never rises
+     - ``ShadowJetSaturated``
+   * - ``gpf_jet_chain.sv``
+     - ``>`` in place of ``>=`` in the lost-seed test, so a lost seed at
+       exactly the seed threshold is not counted
+     - ``ShadowLostSeeds``
+   * - ``gpf_jet_pe.sv``
+     - The jet pt sum wraps in place of saturating at 65535
+     - ``ShadowJetPt``
 
 Top-level test list
 -------------------
@@ -1431,8 +1446,9 @@ suite.
        assertions (``ShadowJetValid``, ``ShadowJetSeed``, ``ShadowJetCount``,
        ``ShadowJetPt``, ``ShadowJetSaturated``, ``ShadowRecordJets``,
        ``ShadowUnclustered``, ``ShadowLostSeeds``) were each seen to fire on
-       a deliberate fault in a copy of the chain, run by hand, and these
-       faults are not part of ``test_assertion_faults``.
+       a deliberate fault in a copy of the chain, and four of these faults
+       run in ``test_assertion_faults``. Their expected first failures were
+       observed with the default seed of the chain's stimulus.
    * - Jet chain spacing met exactly
      - The chain needs events at least max(Slots + 2, 3 x NumPes) cycles
        apart, which is 48 in the instance, with no margin. The chain's

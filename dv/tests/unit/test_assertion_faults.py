@@ -10,6 +10,7 @@ from cocotb.triggers import RisingEdge
 from common import runner
 from common.runner import REPO, run_cocotb, start_clock, watchdog
 from test_cadence import CADENCE, NUM_LINKS, Stimulus, build_front, grid_events, run_front
+from test_jet_chain import directed_and_random  # noqa: F401  cocotb finds it here by name
 from test_regs import REG, arm_reset
 
 HERE = Path(__file__).parent
@@ -18,6 +19,7 @@ REGS_RTL = ["gpf_pkg.sv", "gpf_counter.sv", "gpf_regs_counters.sv", "gpf_regs.sv
 REGS_TESTS = ["shadow_write_after_commit", "event_after_immediate_commit", "status_around_commit"]
 SLOTS_RTL = ["gpf_pkg.sv", "gpf_store_slots.sv"]
 SLOTS_CAPACITY = 4
+JET_RTL = ["gpf_pkg.sv", "gpf_jet_pe.sv", "gpf_jet_chain.sv"]
 
 # The allocator runs as the top level without a testbench, so its inputs start
 # at zero. A random start could give clk_i and rst_ni high at time 0 and fire
@@ -132,6 +134,41 @@ SLOTS_FAULTS = {
     "WriteOutcome": (
         "bank_full[bank][side] = 1'b1;",
         "bank_full[bank][side] = 1'b0;",
+    ),
+}
+
+
+# Jet chain faults, each with the checks of gpf_jet_chain_checks that fail first
+JET_FAULTS = {
+    # A taken candidate also goes on to the next element
+    "taken_passed_on": (
+        "rtl/gpf_jet_pe.sv",
+        "cand_valid_o  <= square_valid_q & !take;",
+        "cand_valid_o  <= square_valid_q;",
+        # The first such candidate meets no later seed and leaves the chain unclustered, so the
+        # event record is wrong before any jet is.
+        ["EverySlotOnce", "ShadowUnclustered"],
+    ),
+    # The saturated flag never rises
+    "saturated_flag": (
+        "rtl/gpf_jet_pe.sv",
+        "assign saturated_next = saturated_q | (take & pt_sum[JetPtW]);",
+        "assign saturated_next = saturated_q & (take & pt_sum[JetPtW]);",
+        ["ShadowJetSaturated"],
+    ),
+    # A candidate at exactly the seed threshold is not counted as a lost seed
+    "lost_at_threshold": (
+        "rtl/gpf_jet_chain.sv",
+        "chain_pt[NumPes] >= chain_seed_threshold[NumPes];",
+        "chain_pt[NumPes] > chain_seed_threshold[NumPes];",
+        ["ShadowLostSeeds"],
+    ),
+    # The pt sum wraps in place of saturating
+    "pt_wrap": (
+        "rtl/gpf_jet_pe.sv",
+        "assign pt_next = !take ? pt_q : pt_sum[JetPtW] ? PtMax : pt_sum[JetPtW-1:0];",
+        "assign pt_next = !take ? pt_q : pt_sum[JetPtW-1:0];",
+        ["ShadowJetPt"],
     ),
 }
 
@@ -322,15 +359,18 @@ def faulted_failures(folder, capfd, fault, name, toplevel, rtl_files, testcase):
 
     The run goes on past the first failure, because Verilator stops after the
     first assertion it reports and would hide another one of the same cycle.
+    A unit without a testbench of its own runs as the top level.
     """
     rtl = faulted_copy(folder, fault)
+    testbench = HERE / f"{toplevel}.sv"
+    sources = [rtl / file for file in rtl_files] + ([testbench] if testbench.is_file() else [])
     with pytest.raises(AssertionError, match="stopped"):
         run_cocotb(
             name=f"faults/{name}",
             toplevel=toplevel,
             test_module="test_assertion_faults",
             filelist=None,
-            sources=[rtl / file for file in rtl_files] + [HERE / f"{toplevel}.sv"],
+            sources=sources,
             includes=[rtl / "include"],
             testcase=testcase,
             plusargs=[f"+verilator+error+limit+{ERROR_LIMIT}"],
@@ -453,3 +493,11 @@ def test_store_slots_passes_unmodified():
 def test_store_slots_check_fires(tmp_path, capfd, no_coverage, check):
     failed = slot_failures(tmp_path, capfd, check)
     assert f"gpf_store_slots.u_checks.{check}" in failed, sorted(failed)
+
+
+@pytest.mark.parametrize("name", list(JET_FAULTS))
+def test_jet_shadow_fires_first(tmp_path, capfd, no_coverage, name):
+    *fault, checks = JET_FAULTS[name]
+    first = first_failures(tmp_path, capfd, fault, f"jet_{name}", "gpf_jet_chain", JET_RTL,
+                           "directed_and_random")
+    assert sorted(first) == [f"gpf_jet_chain.u_checks.{check}" for check in checks], first

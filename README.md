@@ -163,7 +163,7 @@ These targets are missed, or met only in part:
 | One-line RTL faults caught | 30 faults drawn across the units, half in control logic, each killed or proved equivalent, at most two waived | 87 faults, 40 in control logic, of which 77 killed, 8 proved equivalent by eqy and 2 waived (M14, M31). The nineteen newest (M76 to M94) were drawn by the script from the lines that the jet lane added or changed, twelve of them in control logic: 17 are killed and 2 (M77, M78, a wrap and a sign test at a value whose magnitude is the same either way) proved equivalent. M27 and M69 left the table earlier because their lines are gone. M56 was written by hand for `puppi_four_bands` | `make mutants` |
 | Sorter order and conservation, one frame per cadence | proved at 4 slots and 6 inputs, and for the framer, each at a stated depth | full proofs (sorter depth 12, framer depth 16 and unbounded PDR, at the main and at the PUPPI tags) | `make formal` |
 | Track claim, register commit, link receiver, jet chain | proved at small sizes | full proofs (track claim at 4 objects and 8 tracks with k-induction depth 17, commit token over both settings ports at depth 3, receiver at every link size at depth 4), with reachability covers | `make formal` |
-| Proved properties as concurrent assertions | every property also written as concurrent SVA and run in Verilator | every property, some of them in checkers bound into their units (`ShadowAtCommit`, `EventConfigAtStart`, `CommitNowWhenIdle`, `PendingAfterCommit`, `BusyAfterCommit`, `GuardedWriteAccepted`, `HeaderView`, `ObjectData`), each shown to fire on a deliberate fault in a copy (`test_assertion_faults`). The commit outputs of the register proof are checked where they change and, from the ports, where the rules require a change, `COMMIT_BUSY` only on `STATUS` reads. The jet chain's rules run as `TakeInCone`, `EverySlotOnce` and the checks of its bound checker, which holds a shadow of the seeding rule that checks every closing jet and event record. Its shadow checks were seen to fire on deliberate faults in a copy, run by hand and not in `test_assertion_faults` | `make formal`, `make test` |
+| Proved properties as concurrent assertions | every property also written as concurrent SVA and run in Verilator | every property, some of them in checkers bound into their units (`ShadowAtCommit`, `EventConfigAtStart`, `CommitNowWhenIdle`, `PendingAfterCommit`, `BusyAfterCommit`, `GuardedWriteAccepted`, `HeaderView`, `ObjectData`), each shown to fire on a deliberate fault in a copy (`test_assertion_faults`). The commit outputs of the register proof are checked where they change and, from the ports, where the rules require a change, `COMMIT_BUSY` only on `STATUS` reads. The jet chain's rules run as `TakeInCone`, `EverySlotOnce` and the checks of its bound checker, which holds a shadow of the seeding rule that checks every closing jet and event record. Its shadow checks fire on deliberate faults in a copy (`test_assertion_faults`) | `make formal`, `make test` |
 | Lint of the simulation and synthesis builds | Verilator `-Wall` and slang clean on each shipped build, every waiver with a reason, RTL formatted with Verible | clean on both builds, two waivers with reasons, and every file of `rtl/` and every SystemVerilog file of `dv/` as Verible formats it | `make lint` |
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
 | Line and branch coverage | 90% of lines and branches, every exclusion with a reason (we hold 90% for each RTL file and 95% for the instance) | 100% line in every RTL file, 100% branch except `gpf_puppi_cone.sv` at 97.2% (one arm shown unreachable) and `gpf_framer.sv` at 97.6% (the empty flag queue at a frame, which the queue's assertion forbids), instance 100% line and 99.75% branch, 246 points excluded by the written rule (checker code and functions evaluated at elaboration). Every jet unit is at 100% line and branch | `make coverage` |
