@@ -26,9 +26,10 @@ how we fixed it and the test or run that would fail if it came back.
        copy per 48 cycles from first write to last read). The PV flags and the
        arbiter track copy follow it now.
      - ``test_vertex_arbiter`` (three events back to back with distinct
-       tracks), ``test_top_neutral`` ``full_physics_1000`` (1,000 full physics
-       events, every neutral weighted bit-exact), ``test_puppi`` (three lane
-       sets in rotation).
+       tracks), ``test_top_jet`` ``jet_full_occupancy_1000`` (1,000 full
+       physics events, every slot filled, every neutral weighted bit-exact on
+       all three lanes), ``test_top_neutral`` ``full_physics`` (200 events),
+       ``test_puppi`` (three lane sets in rotation).
    * - R2
      - A neutral hadron is issued before the last linked track reaches the
        subtraction, so its pt uses a partial sum.
@@ -36,7 +37,8 @@ how we fixed it and the test or run that would fail if it came back.
      - The arbiter waits for final link results, forms the sums, then opens
        its window at event cycle 144.
      - ``test_vertex_arbiter`` (neutral pass with random links, late tracks
-       included), ``test_top_neutral`` ``full_physics_1000``
+       included), ``test_top_neutral`` ``full_physics``,
+       ``test_top_jet`` ``jet_full_occupancy_1000``
    * - R3
      - Variable header lag makes the latency vary, a leading link is lost, a
        header held through reset locks a wrong phase.
@@ -143,15 +145,17 @@ how we fixed it and the test or run that would fail if it came back.
      - medium
      - Pairs are read from event cycle 125, so the sums are final in 143, and
        the neutral pipeline forms slot s from 140 + s.
-     - ``test_vertex_arbiter``, ``test_top_neutral`` ``full_physics_1000``
+     - ``test_vertex_arbiter``, ``test_top_neutral`` ``full_physics``,
+       ``test_top_jet`` ``jet_full_occupancy_1000``
    * - N4
      - EM and muon links are held 48 cycles from 126 but read until 183, and
        the cluster read side is valid only in 65 to 97.
      - medium
      - EM links copied on the last pair. Cluster copies in two RAMs with three
        event sets, by the copy rule.
-     - ``test_top_neutral`` ``full_physics_1000`` (photons in every EM slot,
-       tags on the last tracks)
+     - ``test_top_neutral`` ``full_physics`` and ``test_top_jet``
+       ``jet_full_occupancy_1000`` (photons in every EM slot, tags on the last
+       tracks)
    * - N5
      - After reset without a commit the reciprocal RMS is 0, and every neutral
        weight is 0.

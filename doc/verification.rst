@@ -199,8 +199,8 @@ Top-level test list
 
    * - Test
      - What it exercises
-   * - ``full_occupancy_1000``
-     - 1,000 full events back to back (32 tracks, 24, 16 and 4 clusters and
+   * - ``full_occupancy``
+     - 200 full events back to back (32 tracks, 24, 16 and 4 clusters and
        muons, a vertex), lane always ready. Measures latency, cadence and input
        stalls.
    * - ``skewed_links``
@@ -263,8 +263,8 @@ Top-level test list
      - Review case S5
    * - ``clear_meets_discarded_beat``
      - A counter clear in the cycle of an increment
-   * - ``full_physics_1000``
-     - 1,000 full physics events (jets whose pions leave EM and hadronic
+   * - ``full_physics``
+     - 200 full physics events (jets whose pions leave EM and hadronic
        deposits, isolated electrons and muons, photons, neutral hadrons,
        pile-up in z0), every slot of every link filled, every candidate class
        on the lane, latency fixed
@@ -306,7 +306,7 @@ Top-level test list
      - The pile-up alpha of the generated events per band lies inside the
        stated register range (model only)
    * - ``puppi_full_occupancy``
-     - 200 full events (the first events of ``full_occupancy_1000``) with
+     - 200 full events (the same events as ``full_occupancy``) with
        partially weighted neutrals, bit-exact
    * - ``puppi_commit_mid_run``
      - ``weight_threshold``, a band's median and RMS, ``rmin_sq`` and
@@ -528,7 +528,8 @@ lost seed), so a stimulus that drifts off its case fails without the RTL.
      - Traffic from random initial state (``test_top_jet_xrand``), with the
        jet settings and counters read in the first cycles
    * - ``jet_full_occupancy_1000``
-     - 1,000 full events with every PUPPI threshold at 1, one frame per lane
+     - 1,000 full events with every PUPPI threshold at 1, every slot of every
+       link filled, every candidate class on the main lane, one frame per lane
        every 48 cycles, no input stall, headers at phase 0 plus 256 (main and
        PUPPI) and plus 364 (jet), the textbook loop and the MHT accuracy on
        every event
@@ -600,28 +601,28 @@ alone, so a point named here can also be reached by other tests.
      - Reached by
    * - ``EmittedNeutralHadron``
      - Neutral hadron (id 0) in a frame slot
-     - ``full_physics_1000``
+     - ``full_physics``
    * - ``EmittedPhoton``
      - Photon (id 1) in a frame slot
-     - ``full_physics_1000``
+     - ``full_physics``
    * - ``EmittedNegativeHadron``
      - h- (id 2) in a frame slot
-     - ``full_physics_1000``
+     - ``full_physics``
    * - ``EmittedPositiveHadron``
      - h+ (id 3) in a frame slot
-     - ``full_physics_1000``
+     - ``full_physics``
    * - ``EmittedElectron``
      - e- (id 4) in a frame slot
-     - ``full_physics_1000``
+     - ``full_physics``
    * - ``EmittedPositron``
      - e+ (id 5) in a frame slot
-     - ``full_physics_1000``
+     - ``full_physics``
    * - ``EmittedNegativeMuon``
      - mu- (id 6) in a frame slot
-     - ``full_physics_1000``
+     - ``full_physics``
    * - ``EmittedPositiveMuon``
      - mu+ (id 7) in a frame slot
-     - ``full_physics_1000``
+     - ``full_physics``
    * - ``EmittedSaturatedPt``
      - Candidate word with pt 16383 on the lane
      - ``pt_out_of_range``, ``neutral_pt_range``
@@ -746,7 +747,7 @@ alone, so a point named here can also be reached by other tests.
      - ``lock_loss_and_regain``, ``leading_link``
    * - ``HeadersOnSeveralLinksWhileHunting``
      - Headers on two or more links in one hunting cycle
-     - ``full_physics_1000``
+     - ``full_physics``
    * - ``PhiWrapAtPlusPi``
      - Object inside the region after phi - center_phi wrapped down from +pi
      - ``phi_wrap``
@@ -799,10 +800,10 @@ alone, so a point named here can also be reached by other tests.
      - ``puppi_edges``
    * - ``ChargedCutOffVertex``
      - Charged candidate cut by CHS
-     - ``full_physics_1000``
+     - ``full_physics``
    * - ``CandidateBelowThreshold``
      - Charged candidate below its class threshold
-     - ``full_occupancy_1000``
+     - ``full_occupancy``
    * - ``TruncationTieAtCut``
      - Truncated key with the same output pt as the last kept key
      - ``truncation_ties``

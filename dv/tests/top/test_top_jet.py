@@ -1,4 +1,5 @@
 import math
+from collections import Counter
 
 import cocotb
 import numpy as np
@@ -6,7 +7,7 @@ import pytest
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from gpf_model import Model, Trace, generator
 from gpf_model.accuracy import mht_accuracy
-from gpf_model.formats import Cluster, Track
+from gpf_model.formats import CAPACITY, LINKS, Cluster, Track
 from gpf_model.jets import run_jets
 
 from . import checks
@@ -940,9 +941,10 @@ LOW_PUP_SETTINGS = {"PUP_SUPPRESS": 1 << 16, "PUP_THR_HADRON": 1, "PUP_THR_ELECT
 
 @cocotb.test()
 async def jet_full_occupancy_1000(dut):
-    """1,000 full physics events back to back with every lane ready: one frame per lane every 48 cycles, the main
-    and PUPPI headers at phase 0 plus 256 and the jet header at phase 0 plus 364 for every event, the textbook loop
-    on every event and the MHT accuracy over all of them."""
+    """1,000 full physics events back to back with every lane ready: every slot of every link filled, every
+    candidate class on the main lane, one frame per lane every 48 cycles, the main and PUPPI headers at phase 0 plus
+    256 and the jet header at phase 0 plus 364 for every event, the textbook loop on every event and the MHT
+    accuracy over all of them."""
     name = "jet_full_occupancy_1000"
     env = await start(dut, name, OCCUPANCY_EVENTS + 1)
     await commit_settings(env, LOW_PUP_SETTINGS)
@@ -956,6 +958,16 @@ async def jet_full_occupancy_1000(dut):
 
     result = env.results[-1]
     problems = []
+    for event in result.events[:OCCUPANCY_EVENTS]:
+        stored = tuple(len(event.objects[link]) for link in LINKS)
+        if stored != CAPACITY:
+            problems.append(f"phase 0 {event.phase0}: stores {stored}, every slot should be filled")
+    emitted = Counter(checks.class_of(pid) for words in checks.observed_frames(env.segment)
+                      for pid in checks.emitted_ids(words))
+    missing = [kind for kind in checks.CLASS_IDS if not emitted[kind]]
+    if missing:
+        problems.append(f"classes never emitted on the main lane: {missing} (emitted {dict(emitted)})")
+
     for lane, latency in ((checks.OUT, LATENCY), (checks.PUP, LATENCY), (checks.JET, JET_LATENCY)):
         problems += latency_problems(env, lane, latency, lane.label)
         starts = header_cycles(env, lane)

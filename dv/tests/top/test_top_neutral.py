@@ -10,7 +10,7 @@ from . import checks
 from .traffic import (FIRST_BX, LEAD_IN, address, commit, event_list, first_phase0, physics_commits_mid_run,
                       run_module, start, wait_not_busy)
 
-EVENTS = 1000
+EVENTS = 200
 VERTEX_Z0 = 40
 PT_OUT_MAX = 16383
 SLOTS = 46
@@ -334,9 +334,9 @@ for _name in DIRECTED:
 # FULL OCCUPANCY
 
 @cocotb.test()
-async def full_physics_1000(dut):
-    """1,000 full physics events back to back, every candidate class on the lane, fixed latency."""
-    env = await start(dut, "full_physics_1000", EVENTS + 1)
+async def full_physics(dut):
+    """200 full physics events back to back, every candidate class on the lane, fixed latency."""
+    env = await start(dut, "full_physics", EVENTS + 1)
     source = generator.Generator("saturated")
     events = source.physics_run(FIRST_BX, EVENTS + 1, full=True)
     lags = generator.random_lags(source.rng, len(events))
@@ -373,7 +373,7 @@ async def linking_config_mid_run(dut):
     await physics_commits_mid_run(dut, "linking_config_mid_run", 8 * 48 + 19, first, second)
 
 
-CASES = ["full_physics_1000", *DIRECTED, "linking_config_mid_run"]
+CASES = ["full_physics", *DIRECTED, "linking_config_mid_run"]
 
 
 def test_full_physics_on_model():

@@ -672,7 +672,7 @@ async def pup_thresholds_commit_mid_run(dut):
 
 # FULL OCCUPANCY
 
-# The lanes of 1,000 full events are checked by full_occupancy_1000 and jet_full_occupancy_1000
+# The lanes of 1,000 full events are checked by jet_full_occupancy_1000
 OCCUPANCY_EVENTS = 200
 
 # At the reset thresholds the two streams of these events differ in about one frame in 200

@@ -445,7 +445,7 @@ puppi_range_large_rms = range_test("large_rms")
 async def puppi_full_occupancy(dut):
     """Full occupancy, events back to back, neutrals weighted with the reset configuration."""
     name = "puppi_full_occupancy"
-    # The first events of full_occupancy_1000, so a short run adds the weight counts
+    # The same events as full_occupancy, so this run adds only the weight counts
     count = 200
     env = await start(dut, name, count + 1)
     source = generator.Generator("occupancy")

@@ -4,13 +4,13 @@ from gpf_model import generator
 
 from .traffic import FIRST_BX, first_phase0, run_module, start
 
-EVENTS = 1000
+EVENTS = 200
 
 
 @cocotb.test()
-async def full_occupancy_1000(dut):
+async def full_occupancy(dut):
     """Full capacity on every link, events back to back with random lags, lane always ready."""
-    env = await start(dut, "full_occupancy_1000", EVENTS + 1)
+    env = await start(dut, "full_occupancy", EVENTS + 1)
     source = generator.Generator("occupancy")
 
     # The first event only becomes the lock candidate
@@ -20,6 +20,6 @@ async def full_occupancy_1000(dut):
     await env.finish(min_frames=EVENTS)
 
 
-@pytest.mark.parametrize("case", ["full_occupancy_1000"])
+@pytest.mark.parametrize("case", ["full_occupancy"])
 def test_top_stream(case):
     run_module(__name__, case)

@@ -140,7 +140,7 @@ These targets are missed, or met only in part:
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Latency, first input word to frame header | at most 320 cycles, same for every event | 256 on every event of both lanes | `make test` (`test_top_stream`, `test_top_neutral`, `test_top_puppi`, `test_top_pup`) |
-| Throughput, full occupancy | 1,000 consecutive events accepted at the 48-cycle cadence with no input stall, one frame per cadence | 1,000 events, tready never low, one frame per 48 cycles on each lane, with every candidate class | `make test` (`full_occupancy_1000`, `full_physics_1000`, `jet_full_occupancy_1000`, `halo_full_occupancy_1000`) |
+| Throughput, full occupancy | 1,000 consecutive events accepted at the 48-cycle cadence with no input stall, one frame per cadence | 1,000 events, tready never low, one frame per 48 cycles on each lane, with every candidate class | `make test` (`jet_full_occupancy_1000` on all three lanes, `halo_full_occupancy_1000`) |
 | Frames bit-exact against the reference model, CRC against zlib | every frame | every frame of both lanes in every top-level test | `make test` |
 | Order and conservation | pt non-increasing with the stated tie-break, emitted + truncated + suppressed = built | every frame of both lanes in every top-level test (NumPy lexsort on pt and id, the input index through the model), each lane with its own counts | `make test` |
 | Backpressure past the output buffer | whole event dropped, flagged and counted, never lost silently | all pass on each lane alone and on both at once (`long_stalls_drop_frames`, `buffer_at_limit`, `pup_lane_stalls_drop_frames`, `main_lane_stalls_pup_unaffected`, `both_lanes_stall`), cover points `FrameDropped`, `FrameFlaggedAfterDrop`, `PupFrameDropped` and `PupFrameFlaggedAfterDrop` reached | `make test`, `make coverage` |
