@@ -1375,8 +1375,9 @@ suite.
        through the frames of ``pup_thresholds_commit_mid_run``.
    * - Gate level on the synthesized netlist
      - ``make gls`` runs the synthesized netlist of the whole instance with
-       zero delay, not the routed netlists of the units, for six events with
-       both lanes always ready and no APB write. It runs outside CI.
+       zero delay, not the routed netlists of the units, for six events (five
+       checked and the first one locking) with the three lanes always ready
+       and no APB write. It runs outside CI.
    * - No fanout limit
      - Neither the ASAP7 libraries nor the SDC set a maximum fanout, so the
        fanout check of ``make pnr`` has no limit to check and reports none.
@@ -1477,20 +1478,20 @@ suite.
        unbounded abc pdr proof ``jet_framer_stall`` runs at a 6-word frame.
        One abc pdr run at the full frame passed in 27 min and is not a task
        of ``make formal``.
-   * - Gate-level stream test fails on the jet lane
-     - ``make gls`` at revision a83adab: the reset check passes, but the
-       stream test stops at cycle 473 because a jet lane word carries unknown
-       bits, bits 19:16 of HT in the first sums word of the first jet frame,
-       in Icarus from X. The cause was found on the netlist of
-       ``gpf_jet_sums`` alone with a small testbench: the HT accumulator
-       (``ht_sum_q``) has no reset, and synthesis forms its bits 16 to 19
-       from a carry of the unmasked accumulator, so the first close of an
-       event, which clears the sum, cannot clear an unknown value in a
-       gate-level simulation, although every real value gives the right
-       sum. The RTL tests from random initial state pass. The fix, a reset
-       of the accumulator, changes the unit's synthesized RTL, so it waits
-       for a new layout of the unit and a new ``make synth`` and ``make
-       gls``.
+   * - Registers without reset that travel with a reset valid
+     - A review of the RTL for unknown start values in a gate-level run
+       found registers without reset that only move with a reset valid
+       bit: the hadronic sums of ``gpf_pf_sums`` (``sum_q``), cleared at
+       an event's first pass by a multiplexer that synthesis can merge into
+       the adder, which is the form that left unknown bits in the jet lane's
+       HT before its sums were reset, the hit and select flags and the track
+       tags of ``gpf_pf_sums``, the write and store lane, set and live flags
+       of ``gpf_puppi_cone``, and the word-store read line of
+       ``gpf_framer``. Every real start value gives the right result, the
+       RTL tests from random initial state pass, and ``make gls`` passes on
+       the netlist of ``make synth``. A reset of each would need new
+       layouts of ``gpf_pf_arbiter``, ``gpf_puppi_cone`` and
+       ``gpf_framer``.
    * - Internal names in the sums test
      - ``test_jet_sums`` reads internal signals to show that the gain waits
        for free multiplier cycles, so it fails if they are renamed.

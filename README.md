@@ -129,9 +129,10 @@ These targets are missed, or met only in part:
 - The jet chain and the jet sums unit are over the plan's budgets of about
   16,000 and 7,000 cells (figures below). The chain is still under the 40,000
   cells of a whole layout.
-- `make gls` fails: the gate-level stream test stops on unknown bits of HT
-  in the first jet frame, in Icarus from X, because the HT accumulator has no
-  reset. The reset check passes.
+- Some registers that only move with a reset valid bit have no reset of
+  their own (the hadronic sums, flags and track tags of `gpf_pf_sums`, lane
+  flags of `gpf_puppi_cone`, the read line of `gpf_framer`). Every real start
+  value gives the right result and `make gls` passes (known issues).
 - The half hour aimed at for the whole CI run is missed: 41 min 16 s with
   four jobs on eight cores, past the 35 minutes set for the jet lane, after
   two repeated full-occupancy runs were shortened. It was not timed on two
@@ -170,7 +171,7 @@ These targets are missed, or met only in part:
 | Functional cover points | every point of the test plan reached | 151 of 151, among them each lane's drop, dropped flag and truncation, the two selections disagreeing both ways, every exchange case of the test plan, and the jet cases (0, 1, 8 and 16 jets, a lost seed, a take on the cone limit, a saturated jet, each fold of the CORDIC, a jet frame dropped, jets of a dropped PUPPI frame) | `make coverage` |
 | CI run time | about 30 minutes, about 10 for lint, test and elaboration | 41 min 16 s with `JOBS=4` on the eight cores of the machine, on a clean clone with an empty HOME, at revision deab882 (`make coverage` 25 min 55 s of pytest for 459 tests), after two repeated full-occupancy runs were shortened to 200 events (`puppi_full_occupancy`, `pup_full_occupancy`). The earlier revision took 47 min 6 s on two cores | `.ci/run` (`make lint coverage elab mutants formal`) |
 | Synthesized instance, ideal clock and no wire load | the full-size design synthesized and timed | setup +1,085.0 ps (WC), hold +1.3 ps (BC), 415,823 cells, revision 4ea0f99, with one false path from the unbuffered `rst_ni` before placement (layout notes) | `make synth` |
-| Gate-level netlist | one top-level test passes on the synthesized netlist, and every control output is known after reset from X in Icarus | missed at revision a83adab: every control output, the jet lane's and the exchange output group included, is known and every lane's `tvalid` low after reset from X, but the stream test stops at cycle 473 on a jet lane word with unknown bits, bits 19:16 of HT in the first sums word of the first jet frame. The HT accumulator of `gpf_jet_sums` has no reset, and its synthesized carry logic cannot clear an unknown start value in Icarus (known issues). Revision ed4b11f passed both tests before the jet lane | `make gls` |
+| Gate-level netlist | one top-level test passes on the synthesized netlist, and every control output is known after reset from X in Icarus | both pass at revision 4ea0f99: every control output, the jet lane's and the exchange output group included, is known and every lane's `tvalid` low after reset from X, and the stream test gives every frame of the main, PUPPI and jet lanes bit-exact against the model, with headers at P + 256, P + 256 and P + 364 | `make gls` |
 | Layout, unit by unit | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC at 320 MHz, separate minimum and maximum delays on all ports (we also hold recovery and removal of `rst_ni`, slew and capacitance) | every unit below, each with its revision | `make pnr BLOCK=<unit>` |
 
 ### Layout of each unit
