@@ -476,6 +476,7 @@ module gpf_jet_sums
 
   `GPF_ASSERT_INIT(StoreFitsMacro, StoreDepth <= 64 && StoreAddrW == JetIndexW + 1)
   `GPF_ASSERT(ClosesApart, !(jet_close_i && (close_q || index_q)))
+  `GPF_ASSERT(CloseStageOnClose, close_q == $past(jet_close_i))
   `GPF_ASSERT(ClosesInOrder, !jet_close_i || jet_index_i == last_index_q + 1'b1)
   `GPF_ASSERT(JetsFillInOrder, !(jet_close_i && jet_i.valid && jet_index_i != '0 && !last_valid_q))
   `GPF_ASSERT(JetPhiInRange,

@@ -444,12 +444,6 @@ def test_object_data_fires_on_next_word(tmp_path, capfd, no_coverage):
     assert all(re.fullmatch(LINK_CHECK.format("ObjectData"), name) for name in first), first
 
 
-def test_shadow_at_commit_fires_on_ignored_commit(tmp_path, capfd, no_coverage):
-    first = first_failures(tmp_path, capfd, COMMIT_FAULT, "shadow_at_commit", "tb_regs", REGS_RTL,
-                           "shadow_write_after_commit")
-    assert first == ["tb_regs.u_regs.u_checks.ShadowAtCommit"], first
-
-
 def test_commit_now_fires_without_immediate_commit(tmp_path, capfd, no_coverage):
     # The commit misses its commit_now_o first, and the event after it then starts with old settings
     failed = faulted_failures(tmp_path, capfd, IMMEDIATE_FAULT, "commit_now", "tb_regs", REGS_RTL,
@@ -460,22 +454,20 @@ def test_commit_now_fires_without_immediate_commit(tmp_path, capfd, no_coverage)
     assert "tb_regs.u_regs.u_checks.EventConfigAtStart" in {name for _, name in failed}, failed
 
 
-def test_pending_fires_on_shadow_write(tmp_path, capfd, no_coverage):
-    first = first_failures(tmp_path, capfd, PENDING_FAULT, "pending", "tb_regs", REGS_RTL,
-                           "event_after_immediate_commit")
-    assert first == ["tb_regs.u_regs.u_checks.PendingAfterCommit"], first
+# Register faults, each with its stimulus and the check of gpf_regs_checks that fails first
+REGS_FAULTS = {
+    "shadow_at_commit": (COMMIT_FAULT, "shadow_write_after_commit", "ShadowAtCommit"),
+    "pending": (PENDING_FAULT, "event_after_immediate_commit", "PendingAfterCommit"),
+    "busy": (BUSY_FAULT, "status_around_commit", "BusyAfterCommit"),
+    "guarded_write": (REFUSAL_FAULT, "event_after_immediate_commit", "GuardedWriteAccepted"),
+}
 
 
-def test_busy_fires_on_start_without_commit(tmp_path, capfd, no_coverage):
-    first = first_failures(tmp_path, capfd, BUSY_FAULT, "busy", "tb_regs", REGS_RTL,
-                           "status_around_commit")
-    assert first == ["tb_regs.u_regs.u_checks.BusyAfterCommit"], first
-
-
-def test_guarded_write_fires_on_refusal_while_idle(tmp_path, capfd, no_coverage):
-    first = first_failures(tmp_path, capfd, REFUSAL_FAULT, "guarded_write", "tb_regs", REGS_RTL,
-                           "event_after_immediate_commit")
-    assert first == ["tb_regs.u_regs.u_checks.GuardedWriteAccepted"], first
+@pytest.mark.parametrize("name", list(REGS_FAULTS))
+def test_regs_check_fires_first(tmp_path, capfd, no_coverage, name):
+    fault, stimulus, check = REGS_FAULTS[name]
+    first = first_failures(tmp_path, capfd, fault, name, "tb_regs", REGS_RTL, stimulus)
+    assert first == [f"tb_regs.u_regs.u_checks.{check}"], first
 
 
 def test_store_slots_passes_unmodified():

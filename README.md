@@ -161,7 +161,7 @@ These targets are missed, or met only in part:
 | Halo exchange at full occupancy | 1,000 events with the exchange on both sides, no input stall, one frame per cadence on each lane, latency 256 | 1,000 events, tready never low, one frame per 48 cycles on each lane, every header at phase 0 plus 256, every frame and the output group bit-exact | `make test` (`halo_full_occupancy_1000`) |
 | Ring of three instances | every frame of every instance bit-exact on both lanes, and the middle region's frame equal to the one with its whole halo on the links (review H5) | all 5 pass (phase-0 skews of -4 and +4, a neighbour reset in mid-event, the receiver reset in mid-traffic, link beats after phase 39). The physics check compares 8 of 18 crossings in each skew case and prints the 10 left out (2 with a store past capacity, 8 with a tie in dR squared) | `make test` (`test_top_ring`) |
 | Two-ended store | no slot written twice in a cycle and no exchange object on a link slot, no link object lost, stored plus discarded equal to received per side | proved unbounded at a capacity of 4 with both banks (k-induction at depth 2), every cover reached within 4 steps, and the same properties as concurrent SVA in a checker bound into every simulation of the unit, each shown to fire on a deliberate fault | `make formal` (`store_slots`), `make test` |
-| One-line RTL faults caught | 30 faults drawn across the units, half in control logic, each killed or proved equivalent, at most two waived | 87 faults, 40 in control logic, of which 77 killed, 8 proved equivalent by eqy and 2 waived (M14, M31). The nineteen newest (M76 to M94) were drawn by the script from the lines that the jet lane added or changed, twelve of them in control logic: 17 are killed and 2 (M77, M78, a wrap and a sign test at a value whose magnitude is the same either way) proved equivalent. M27 and M69 left the table earlier because their lines are gone. M56 was written by hand for `puppi_four_bands` | `make mutants` |
+| One-line RTL faults caught | 30 faults drawn across the units, half in control logic, each killed or proved equivalent, at most two waived | 87 faults, 40 in control logic, of which 77 killed, 8 proved equivalent by eqy and 2 waived (M14, M31). The nineteen newest (M76 to M94) were drawn by the script from the lines that the jet lane added or changed, twelve of them in control logic: 17 are killed and 2 (M77, M78, a wrap and a sign test at a value whose magnitude is the same either way) proved equivalent. M84, the reset value of the sums unit's close stage, had no effect at the ports once the unit's running sums were reset, and the assertion `CloseStageOnClose` kills it. M27 and M69 left the table earlier because their lines are gone. M56 was written by hand for `puppi_four_bands` | `make mutants` |
 | Sorter order and conservation, one frame per cadence | proved at 4 slots and 6 inputs, and for the framer, each at a stated depth | full proofs (sorter depth 12, framer depth 16 and unbounded PDR, at the main and at the PUPPI tags) | `make formal` |
 | Track claim, register commit, link receiver, jet chain | proved at small sizes | full proofs (track claim at 4 objects and 8 tracks with k-induction depth 17, commit token over both settings ports at depth 3, receiver at every link size at depth 4), with reachability covers | `make formal` |
 | Proved properties as concurrent assertions | every property also written as concurrent SVA and run in Verilator | every property, some of them in checkers bound into their units (`ShadowAtCommit`, `EventConfigAtStart`, `CommitNowWhenIdle`, `PendingAfterCommit`, `BusyAfterCommit`, `GuardedWriteAccepted`, `HeaderView`, `ObjectData`), each shown to fire on a deliberate fault in a copy (`test_assertion_faults`). The commit outputs of the register proof are checked where they change and, from the ports, where the rules require a change, `COMMIT_BUSY` only on `STATUS` reads. The jet chain's rules run as `TakeInCone`, `EverySlotOnce` and the checks of its bound checker, which holds a shadow of the seeding rule that checks every closing jet and event record. Its shadow checks fire on deliberate faults in a copy (`test_assertion_faults`) | `make formal`, `make test` |
