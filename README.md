@@ -107,7 +107,7 @@ These targets are missed, or met only in part:
 
 - The ten minutes aimed at for lint, test and elaboration are missed, because
   the pytest session of `make coverage`, which stands in for `make test` in
-  CI, took 25 min 55 s for 459 tests with four jobs on eight cores.
+  CI, took 21 min 34 s for 466 tests with four jobs on eight cores.
 - The commit rules of the register proof are restated as concurrent
   assertions except for `COMMIT_BUSY` between two `STATUS` reads, because
   the bit has no port. The scoreboards check it instead.
@@ -133,9 +133,10 @@ These targets are missed, or met only in part:
   their own (the hadronic sums, flags and track tags of `gpf_pf_sums`, lane
   flags of `gpf_puppi_cone`, the read line of `gpf_framer`). Every real start
   value gives the right result and `make gls` passes (known issues).
-- The half hour aimed at for the whole CI run is missed: 41 min 16 s with
-  four jobs on eight cores, past the 35 minutes set for the jet lane, after
-  two repeated full-occupancy runs were shortened. It was not timed on two
+- The half hour aimed at for the whole CI run is missed: 35 min 25 s with
+  four jobs on eight cores, just past the 35 minutes set for the jet lane,
+  after the repeated full-occupancy runs were shortened to 200 events so that
+  the single instance keeps one 1,000-event run. It was not timed on two
   cores.
 
 | Figure | Target | Measured | Make target |
@@ -169,7 +170,7 @@ These targets are missed, or met only in part:
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
 | Line and branch coverage | 90% of lines and branches, every exclusion with a reason (we hold 90% for each RTL file and 95% for the instance) | 100% line in every RTL file, 100% branch except `gpf_puppi_cone.sv` at 97.2% (one arm shown unreachable) and `gpf_framer.sv` at 97.6% (the empty flag queue at a frame, which the queue's assertion forbids), instance 100% line and 99.75% branch, 246 points excluded by the written rule (checker code and functions evaluated at elaboration). Every jet unit is at 100% line and branch | `make coverage` |
 | Functional cover points | every point of the test plan reached | 151 of 151, among them each lane's drop, dropped flag and truncation, the two selections disagreeing both ways, every exchange case of the test plan, and the jet cases (0, 1, 8 and 16 jets, a lost seed, a take on the cone limit, a saturated jet, each fold of the CORDIC, a jet frame dropped, jets of a dropped PUPPI frame) | `make coverage` |
-| CI run time | about 30 minutes, about 10 for lint, test and elaboration | 41 min 16 s with `JOBS=4` on the eight cores of the machine, on a clean clone with an empty HOME, at revision deab882 (`make coverage` 25 min 55 s of pytest for 459 tests), after two repeated full-occupancy runs were shortened to 200 events (`puppi_full_occupancy`, `pup_full_occupancy`). The earlier revision took 47 min 6 s on two cores | `.ci/run` (`make lint coverage elab mutants formal`) |
+| CI run time | about 30 minutes, about 10 for lint, test and elaboration | 35 min 25 s with `JOBS=4` on the eight cores of an otherwise idle machine, on a clean clone with an empty HOME, at revision f0cdcf7 (`make coverage` 21 min 34 s of pytest for 466 tests). The repeated full-occupancy runs of the single instance run 200 events (`full_occupancy`, `full_physics`, `puppi_full_occupancy`, `pup_full_occupancy`), and `jet_full_occupancy_1000` and `halo_full_occupancy_1000` keep 1,000. The earlier revision deab882 took 41 min 16 s on the same machine under other load | `.ci/run` (`make lint coverage elab mutants formal`) |
 | Synthesized instance, ideal clock and no wire load | the full-size design synthesized and timed | setup +1,085.0 ps (WC), hold +1.3 ps (BC), 415,823 cells, revision 4ea0f99, with one false path from the unbuffered `rst_ni` before placement (layout notes) | `make synth` |
 | Gate-level netlist | one top-level test passes on the synthesized netlist, and every control output is known after reset from X in Icarus | both pass at revision 4ea0f99: every control output, the jet lane's and the exchange output group included, is known and every lane's `tvalid` low after reset from X, and the stream test gives every frame of the main, PUPPI and jet lanes bit-exact against the model, with headers at P + 256, P + 256 and P + 364 | `make gls` |
 | Layout, unit by unit | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC at 320 MHz, separate minimum and maximum delays on all ports (we also hold recovery and removal of `rst_ni`, slew and capacitance) | every unit below, each with its revision | `make pnr BLOCK=<unit>` |
