@@ -170,7 +170,7 @@ These targets are missed, or met only in part:
 | Elaboration | no latch, combinational loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
 | Line and branch coverage | 90% of lines and branches, every exclusion with a reason (we hold 90% for each RTL file and 95% for the instance) | 100% line in every RTL file, 100% branch except `gpf_puppi_cone.sv` at 97.2% (one arm shown unreachable) and `gpf_framer.sv` at 97.6% (the empty flag queue at a frame, which the queue's assertion forbids), instance 100% line and 99.75% branch, 246 points excluded by the written rule (checker code and functions evaluated at elaboration). Every jet unit is at 100% line and branch | `make coverage` |
 | Functional cover points | every point of the test plan reached | 151 of 151, among them each lane's drop, dropped flag and truncation, the two selections disagreeing both ways, every exchange case of the test plan, and the jet cases (0, 1, 8 and 16 jets, a lost seed, a take on the cone limit, a saturated jet, each fold of the CORDIC, a jet frame dropped, jets of a dropped PUPPI frame) | `make coverage` |
-| CI run time | about 30 minutes, about 10 for lint, test and elaboration | 35 min 25 s with `JOBS=4` on the eight cores of an otherwise idle machine, on a clean clone with an empty HOME, at revision f0cdcf7 (`make coverage` 21 min 34 s of pytest for 466 tests). The repeated full-occupancy runs of the single instance run 200 events (`full_occupancy`, `full_physics`, `puppi_full_occupancy`, `pup_full_occupancy`), and `jet_full_occupancy_1000` and `halo_full_occupancy_1000` keep 1,000. The earlier revision deab882 took 41 min 16 s on the same machine under other load | `.ci/run` (`make lint coverage elab mutants formal`) |
+| CI run time | about 30 minutes, about 10 for lint, test and elaboration | 35 min 25 s with `JOBS=4` on the eight cores of an otherwise idle machine, on a clean clone with an empty HOME, at revision f0cdcf7 (`make coverage` 21 min 34 s of pytest for 466 tests). The repeated full-occupancy runs of the single instance run 200 events (`full_occupancy`, `full_physics`, `puppi_full_occupancy`, `pup_full_occupancy`), and `jet_full_occupancy_1000` and `halo_full_occupancy_1000` keep 1,000. The earlier revision deab882 took 41 min 16 s, also with `JOBS=4` on eight cores | `.ci/run` (`make lint coverage elab mutants formal`) |
 | Synthesized instance, ideal clock and no wire load | the full-size design synthesized and timed | setup +1,085.0 ps (WC), hold +1.3 ps (BC), 415,823 cells, revision 4ea0f99, with one false path from the unbuffered `rst_ni` before placement (layout notes) | `make synth` |
 | Gate-level netlist | one top-level test passes on the synthesized netlist, and every control output is known after reset from X in Icarus | both pass at revision 4ea0f99: every control output, the jet lane's and the exchange output group included, is known and every lane's `tvalid` low after reset from X, and the stream test gives every frame of the main, PUPPI and jet lanes bit-exact against the model, with headers at P + 256, P + 256 and P + 364 | `make gls` |
 | Layout, unit by unit | every net routed, no router DRC violation, setup and hold slack at least 0 at WC and BC at 320 MHz, separate minimum and maximum delays on all ports (we also hold recovery and removal of `rst_ni`, slew and capacitance) | every unit below, each with its revision | `make pnr BLOCK=<unit>` |
