@@ -203,11 +203,13 @@ async def start_regs(dut):
     await RisingEdge(dut.clk_i)
 
 
-async def write(dut, name, data):
+async def access(dut, name, data=None):
+    """One APB access without wait states, a write when data is given."""
     dut.paddr_i.value = REG[name].offset
-    dut.pwdata_i.value = data
-    dut.pstrb_i.value = 0xF
-    dut.pwrite_i.value = 1
+    if data is not None:
+        dut.pwdata_i.value = data
+        dut.pstrb_i.value = 0xF
+    dut.pwrite_i.value = int(data is not None)
     dut.psel_i.value = 1
     await RisingEdge(dut.clk_i)
     dut.penable_i.value = 1
@@ -215,17 +217,14 @@ async def write(dut, name, data):
     dut.psel_i.value = 0
     dut.penable_i.value = 0
     dut.pwrite_i.value = 0
+
+
+async def write(dut, name, data):
+    await access(dut, name, data)
 
 
 async def read(dut, name):
-    dut.paddr_i.value = REG[name].offset
-    dut.pwrite_i.value = 0
-    dut.psel_i.value = 1
-    await RisingEdge(dut.clk_i)
-    dut.penable_i.value = 1
-    await RisingEdge(dut.clk_i)
-    dut.psel_i.value = 0
-    dut.penable_i.value = 0
+    await access(dut, name)
 
 
 async def pulse(dut, **inputs):
