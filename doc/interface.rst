@@ -5,8 +5,9 @@ One instance of the correlator takes one detector region every 48 cycles of a
 320 MHz clock on four 64-bit AXI4-Stream links, builds particle-flow candidates
 from it and emits one 48-word frame per region on a 64-bit AXI4-Stream lane.
 A second lane of the same kind carries a frame of the region's PUPPI
-candidates for a jet finder, and a third lane carries the seeded-cone jets of
-that stream with the event's HT and missing HT. Instances on neighbouring phi
+candidates for a jet finder, a third lane carries the seeded-cone jets of
+that stream with the event's HT and missing HT, and a fourth lane carries the
+hadronic tau candidates of the same stream. Instances on neighbouring phi
 regions of the same crossing can exchange the objects of their phi halo.
 This document states what is seen at the ports and registers. It is the
 reference for the transaction model and the tests. Where the RTL and this
@@ -101,6 +102,14 @@ Ports
      - out, in, out
      - 1 each
      - Jet lane handshake, ``tlast`` on the trailer word
+   * - ``tau_tdata_o``
+     - out
+     - 64
+     - Tau frame word
+   * - ``tau_tvalid_o``, ``tau_tready_i``, ``tau_tlast_o``
+     - out, in, out
+     - 1 each
+     - Tau lane handshake, ``tlast`` on the trailer word
    * - ``halo_*_o``, ``halo_minus_*_i``, ``halo_plus_*_i``
      - out, in, in
      - 273 each
@@ -158,7 +167,7 @@ them.
      - Input held until
      - Output valid by
      - Output held until
-   * - Links, the three output lanes, exchange groups, ``pready_o``, ``rst_ni``
+   * - Links, the four output lanes, exchange groups, ``pready_o``, ``rst_ni``
      - 625
      - 62
      - 1,250
@@ -1239,6 +1248,222 @@ A jet frame is emitted only for an event whose PUPPI frame decision was made.
 A reset loses every jet frame not yet on the lane, and after a loss of lock
 the events in flight still give their jet frames.
 
+Tau lane
+--------
+
+The tau lane carries, for every started event, one frame of hadronic tau
+candidates built from the event's PUPPI stream. It reads the same slots as the
+jet lane, so a dropped PUPPI frame still gives its taus and backpressure on
+the PUPPI lane never changes them. Its settings and counters carry the prefix
+``TAU_``. With the tau lane ignored, the main, PUPPI and jet lanes are exactly
+what they are without it.
+
+Input
+~~~~~
+
+The input of event *k* is the 46 slots of its PUPPI frame, in slot order, as
+for the jet lane. A slot is valid when it is below the PUPPI emitted count.
+Only valid slots take part. From a candidate word the tau stage uses ``pt``
+(14 bits, 0.25 GeV), ``eta`` (signed 12), ``phi`` (signed 11) and the particle
+id, all as they are on the lane.
+
+Distances use the ``dR2`` of the jet lane: the differences to the seed, with
+``dphi`` wrapped into [-720, 720), each clamped to [-256, 256], and squared
+and summed. A slot is in the signal cone of a seed when ``dR2 <=
+signal_dr2`` and in its isolation cone when ``dR2 <= iso_dr2``.
+
+Seeds
+~~~~~
+
+Seeds are numbered 0 to 7 in the order they are made. The valid slots are
+taken one at a time in slot order. A slot is a seed candidate when its id is
+h- or h+ and its ``pt`` is at or above ``seed_threshold``. A seed candidate
+is then handled by the first rule that applies:
+
+1. It is blocked when it lies in the signal cone of a seed made before it.
+2. It becomes the next seed when fewer than 8 seeds exist.
+3. It is a lost seed.
+
+Blocked and lost candidates are not seeds, so they block nothing. Every seed
+gives one tau, and the tau count of the event is its seed count, 0 to 8.
+
+Taus
+~~~~
+
+Each tau is built over every valid slot of the event, before and after its
+seed alike. The signal ids are h-, h+, photon, e- and e+. A valid slot with a
+signal id joins the signal of the first seed, in seed order, whose signal cone
+holds it. Muons and neutral hadrons never join a signal. A seed always joins
+its own tau, because no earlier seed's signal cone holds it.
+
+Of tau *i*, with the signal members of seed *i*:
+
+- ``pt`` is the sum of their ``pt``, saturated at 65535,
+- ``prongs`` is the number of h- and h+ members, at least 1,
+- ``charge`` is the number of h+ members less the number of h- members,
+- ``strips`` is the number of photon, e- and e+ members,
+- ``iso`` is the sum of the ``pt`` of every valid slot of any id in the
+  isolation cone of seed *i* that is not a signal member of tau *i*, whether
+  or not another tau took it, saturated at 8191,
+- ``eta`` and ``phi`` are the seed's.
+
+The decay mode comes from the exact counts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Value
+     - Condition
+   * - One prong
+     - 0
+     - ``prongs`` = 1 and ``strips`` = 0
+   * - One prong with strip
+     - 1
+     - ``prongs`` = 1 and ``strips`` >= 1
+   * - Three prongs
+     - 2
+     - ``prongs`` = 3
+   * - Other
+     - 3
+     - every other case
+
+The tau is isolated when ``iso * 256 <= pt * rel_iso``, with ``pt`` and
+``iso`` as saturated above. Note that a slot in the signal cones of two seeds
+joins the first one and counts in the isolation of the second one when it lies
+in that seed's isolation cone.
+
+Two passes
+~~~~~~~~~~
+
+A tau has to see slots of higher ``pt`` than its seed, so the stage makes two
+passes over the event. Pass 1 takes slot *s* at cycle ``P + 255 + s`` with the
+jet stage and decides the seeds. Pass 2 takes the same slots again at cycle
+``P + 255 + R + s``, with ``R`` = 48, from a replay store of two banks that
+event *k* uses by *k* mod 2, and builds the taus. So pass 2 of event *k* runs
+in the same cycles as pass 1 of event *k + 1*. The first event after a reset
+or a relock gets its taus like every other event.
+
+Frame
+~~~~~
+
+Every started event gives one tau frame of 10 words, unless it is dropped at
+the tau output buffer. Word 0 is the header, words 1 to 8 hold the taus in
+seed order with idle words (all zero) after the last tau, and word 9 is the
+trailer. A tau word is never zero, because ``prongs`` is at least 1.
+
+Header word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 11:0
+     - Expected crossing number of the event
+   * - 15:12
+     - Tau count, 0 to 8
+   * - 19:16
+     - Isolated tau count, 0 to 8
+   * - 22:20
+     - zero
+   * - 23
+     - Lost seed: the event has one or more lost seeds
+   * - 30:24
+     - PUPPI emitted count of the event
+   * - 31
+     - zero
+   * - 51:32
+     - Link flags, as in the main header
+   * - 52
+     - Vertex missing
+   * - 53
+     - Dropped: one or more tau frames were dropped since the previous tau frame
+   * - 54
+     - Minus side of the halo exchange flagged for the event
+   * - 55
+     - Plus side of the halo exchange flagged for the event
+   * - 63:56
+     - Tag 0xE1
+
+The crossing number, link flags, vertex-missing flag and halo exchange flags
+are those of the PUPPI frame of the event. The dropped flag of another lane
+never shows here.
+
+Tau word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Format
+   * - 15:0
+     - ``pt``
+     - unsigned, 0.25 GeV, saturated at 65535
+   * - 27:16
+     - ``eta``
+     - signed 12, pi/720, the seed's
+   * - 38:28
+     - ``phi``
+     - signed 11, pi/720, the seed's
+   * - 41:39
+     - ``prongs``
+     - unsigned, saturated at 7
+   * - 44:42
+     - ``charge``
+     - signed 3, clamped to [-4, 3]
+   * - 47:45
+     - ``strips``
+     - unsigned, saturated at 7
+   * - 49:48
+     - decay mode
+     - from the exact counts, as above
+   * - 50
+     - isolated
+     - the isolation test above
+   * - 63:51
+     - ``iso``
+     - unsigned, 0.25 GeV, saturated at 8191
+
+Trailer word: lost-seed count 7:0, zero 23:8, tag 0x1E 31:24, CRC 63:32.
+
+The CRC is CRC-32 as ``zlib.crc32`` computes it, over 76 bytes: words 0 to 8,
+each as 8 bytes little-endian, followed by the low 4 bytes of the trailer,
+little-endian.
+
+Lane and timing
+~~~~~~~~~~~~~~~
+
+``tau_tdata_o``, ``tau_tvalid_o``, ``tau_tready_i`` and ``tau_tlast_o``
+follow the rules of the main lane, ``tau_tlast_o`` on the trailer. With the
+lane ready, the header of the event whose phase 0 is at cycle ``P`` is on the
+lane at cycle ``P + 381``, the same for every event, and the rest of the frame
+follows on consecutive cycles. The lane then idles for 38 cycles until the
+next frame. The other lanes keep their timing.
+
+The tau output buffer holds 20 words. At cycle ``P + 378`` the tau frame of
+the event is either written or dropped whole. Let ``W`` be the number of
+words of earlier tau frames that were written, minus the words transferred
+on the tau lane before cycle ``P + 378``. The frame is written when
+``W <= 10`` and dropped otherwise. A drop counts in ``TAU_FRAMES_DROPPED``
+and sets the dropped flag of the next tau frame written. Backpressure on any
+lane never delays, drops or changes anything on another lane.
+
+Settings
+~~~~~~~~
+
+``TAU_SEED``, ``TAU_CONE`` and ``TAU_ISO`` are configuration registers like
+the others. The tau stage takes an event's settings when slot 0 of its PUPPI
+frame passes in pass 1, at ``P + 255``, and keeps them for both passes and
+the frame, so an event runs with the configuration of Configuration and
+commit, end to end, on all four lanes, even while pass 2 of the event before
+runs with another one.
+
+A tau frame is emitted only for an event whose PUPPI frame decision was made.
+A reset loses every tau frame not yet on the lane, and every event in either
+pass. After a loss of lock the events in flight still give their tau frames.
+
 Registers
 ---------
 
@@ -1325,7 +1550,8 @@ occurrence is lost. Per-event counters (candidate counts, ``FRAMES``,
 which is in the same cycle, and ``CNT_CLEAR`` clears them with the others by
 the same rule. The ``JET_`` counters count when the event's jet frame is
 written or dropped, at ``P + 361``, whether or not its PUPPI frame was
-written.
+written. The ``TAU_`` counters count when the event's tau frame is written or
+dropped, at ``P + 378``, in the same way.
 Per-link counters count as their beats are received.
 
 Register map
@@ -1348,7 +1574,7 @@ Configuration registers are marked S (shadow).
    * - 0x004
      - ``VERSION``
      - RO
-     - 31:0 0x00010300
+     - 31:0 0x00010400
    * - 0x008
      - ``CTRL``
      - RW
@@ -1489,6 +1715,18 @@ Configuration registers are marked S (shadow).
      - ``JET_HT``
      - S
      - 15:0 ``ht_threshold``, jet pt units, 120; 26:16 ``ht_eta``, 550
+   * - 0x0D4
+     - ``TAU_SEED``
+     - S
+     - 13:0 ``seed_threshold``, candidate pt units, 20
+   * - 0x0D8
+     - ``TAU_CONE``
+     - S
+     - 15:0 ``signal_dr2``, dR squared in (pi/720)^2, 525; 31:16 ``iso_dr2``, 8404
+   * - 0x0DC
+     - ``TAU_ISO``
+     - S
+     - 7:0 ``rel_iso``, 1/256, 64
    * - 0x100 + 4i
      - ``HAD_RES[i]``
      - S
@@ -1634,6 +1872,21 @@ Event counters, at ``0x300`` plus:
    * - 0x70
      - ``JET_LOST_SEEDS``
      - sum of lost-seed counts
+   * - 0x74
+     - ``TAU_FRAMES``
+     - tau frames written to their output buffer
+   * - 0x78
+     - ``TAU_FRAMES_DROPPED``
+     - tau frames dropped
+   * - 0x7C
+     - ``TAU_TAUS``
+     - sum of tau counts
+   * - 0x80
+     - ``TAU_ISOLATED``
+     - sum of isolated tau counts
+   * - 0x84
+     - ``TAU_LOST_SEEDS``
+     - sum of the tau stage's lost-seed counts
 
 Where requests meet
 -------------------
@@ -1704,4 +1957,28 @@ Where requests meet
      - The event at ``P`` keeps the settings of its token. The write takes
        effect with the next commit
    * - Counter clear and the increments of a jet frame decision
+     - Every counter holds its increment
+   * - A slot in the signal cones of two seeds
+     - It joins the tau of the seed made first, and counts in the isolation
+       of the other one when it lies in that seed's isolation cone
+   * - A slot at ``dR2`` exactly ``signal_dr2`` or ``iso_dr2`` from a seed
+     - It is in that cone
+   * - A charged hadron over the threshold in the signal cone of an earlier
+       seed
+     - Blocked. It is neither a seed nor a lost seed, and can still join a
+       signal
+   * - A charged hadron that would be a ninth seed
+     - Counted as a lost seed. It can still join a signal
+   * - ``iso * 256`` exactly ``pt * rel_iso``
+     - The tau is isolated
+   * - Pass 2 of event *k* and pass 1 of event *k + 1* in one cycle with
+       different settings
+     - Each pass runs with the settings of its own event
+   * - ``TAU_*`` settings written in cycle ``P + 255``, the first cycle in
+       which ``COMMIT_BUSY`` of the token's event reads 0
+     - The event at ``P`` keeps the settings of its token. The write takes
+       effect with the next commit
+   * - Tau frame decision with exactly 10 words waiting
+     - The frame is written
+   * - Counter clear and the increments of a tau frame decision
      - Every counter holds its increment

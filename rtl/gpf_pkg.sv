@@ -111,6 +111,8 @@ package gpf_pkg;
   localparam logic [7:0] PupTrailerTag = 8'h3C;
   localparam logic [7:0] JetHeaderTag = 8'h96;  // jet lane
   localparam logic [7:0] JetTrailerTag = 8'h69;
+  localparam logic [7:0] TauHeaderTag = 8'hE1;  // tau lane
+  localparam logic [7:0] TauTrailerTag = 8'h1E;
 
   // PARTICLE IDS
   typedef enum logic [IdW-1:0] {
@@ -576,6 +578,133 @@ package gpf_pkg;
     logic [CountW-1:0]  unclustered;
     logic [CountW-1:0]  lost_seeds;
   } jet_cnt_t;
+
+  // TAU STAGE
+  // Event cycles, as for the schedule above. Pass 2 replays the tap slots
+  // TauReplayDelay cycles after pass 1.
+  localparam int unsigned NumTaus = 8;  // seed PEs, and tau PEs
+  localparam int unsigned TauPeCycles = 3;  // cycles per PE step
+  localparam int unsigned TauTapCycle = JetTapCycle;  // pass 1, slot 0 on the framer tap
+  localparam int unsigned TauReplayDelay = 48;  // R, pass 2 slot s at TauTapCycle + R + s
+  localparam int unsigned TauSeedCloseCycle = 302;  // seed PE 0 hands its seed over, PE j 3j later
+  localparam int unsigned TauCloseCycle = 350;  // tau PE 0 closes, PE j closes 3j later
+  localparam int unsigned TauEventCycle = 372;  // event record out of the tau chain
+  localparam int unsigned TauDecisionCycle = 376;
+  localparam int unsigned TauHeaderPortCycle = 381;  // port cycles after the phase-0 beat
+  localparam int unsigned TauFrameWords = 10;
+  localparam int unsigned TauIndexW = 3;  // PE number
+  localparam int unsigned TauNumW = 4;  // 0 to 8 taus
+  localparam int unsigned TauPtW = 16;  // 0.25 GeV, saturating
+  localparam int unsigned TauIsoW = 13;  // 0.25 GeV, saturating
+  localparam int unsigned TauCountW = 6;  // exact prong and strip counts, 0 to 46
+  localparam int unsigned TauChargeW = 7;  // exact charge sum, signed
+  localparam int unsigned TauFieldW = 3;  // prongs, charge and strips in the tau word
+  localparam int unsigned TauRelIsoW = 8;  // 1/256
+  localparam int unsigned TauReplayW = 1 + IdW + PhiW + EtaW + OutPtW;  // valid and payload
+
+  typedef struct packed {
+    logic [OutPtW-1:0]     seed_threshold;  // candidate pt units
+    logic [Dr2W-1:0]       signal_dr2;
+    logic [Dr2W-1:0]       iso_dr2;
+    logic [TauRelIsoW-1:0] rel_iso;
+  } tau_cfg_t;
+
+  function automatic tau_cfg_t tau_cfg_default();
+    tau_cfg_t cfg;
+    cfg.seed_threshold = 14'd20;
+    cfg.signal_dr2     = 16'd525;
+    cfg.iso_dr2        = 16'd8404;
+    cfg.rel_iso        = 8'd64;
+    return cfg;
+  endfunction
+
+  typedef enum logic [1:0] {
+    TauModeOneProng      = 2'd0,
+    TauModeOneProngStrip = 2'd1,
+    TauModeThreeProng    = 2'd2,
+    TauModeOther         = 2'd3
+  } tau_mode_e;
+
+  // Seed as a seed PE hands it to the holding register of its tau PE
+  typedef struct packed {
+    logic                   valid;
+    logic signed [PhiW-1:0] phi;
+    logic signed [EtaW-1:0] eta;
+  } tau_seed_t;
+
+  // Slot of pass 2, as the replay store gives it back
+  typedef struct packed {
+    logic                   active;  // one of the event's 46 slot cycles
+    logic                   first;   // slot 0, with the event on tau_evt_t and tau_cfg_t
+    logic                   last;    // slot 45
+    logic                   valid;   // slot below the PUPPI emitted count
+    pid_e                   id;
+    logic signed [PhiW-1:0] phi;
+    logic signed [EtaW-1:0] eta;
+    logic [OutPtW-1:0]      pt;
+  } tau_slot_t;
+
+  // Event record of pass 1, handed on with pass 2's first slot
+  typedef struct packed {
+    tap_evt_t           tap;
+    logic [TauNumW-1:0] seeds;       // taus of the event
+    logic [CountW-1:0]  lost_seeds;
+  } tau_evt_t;
+
+  // Tau as a tau PE closes it
+  typedef struct packed {
+    logic                         valid;   // PE held a seed in the event
+    logic [TauIsoW-1:0]           iso;     // saturated
+    logic signed [TauChargeW-1:0] charge;  // exact
+    logic [TauCountW-1:0]         strips;  // exact
+    logic [TauCountW-1:0]         prongs;  // exact
+    logic signed [PhiW-1:0]       phi;     // seed's
+    logic signed [EtaW-1:0]       eta;     // seed's
+    logic [TauPtW-1:0]            pt;      // saturated
+  } tau_t;
+
+  typedef struct packed {
+    logic [TauIsoW-1:0]          iso;
+    logic                        isolated;
+    tau_mode_e                   mode;
+    logic [TauFieldW-1:0]        strips;    // saturated at 7
+    logic signed [TauFieldW-1:0] charge;    // clamped to -4 and 3
+    logic [TauFieldW-1:0]        prongs;    // saturated at 7
+    logic signed [PhiW-1:0]      phi;
+    logic signed [EtaW-1:0]      eta;
+    logic [TauPtW-1:0]           pt;
+  } tau_word_t;
+
+  typedef struct packed {
+    logic [7:0]                 tag;
+    logic                       halo_plus;
+    logic                       halo_minus;
+    logic                       dropped;      // tau frames dropped since the previous one
+    logic                       vtx_missing;
+    link_flags_t [NumLinks-1:0] flags;
+    logic                       zero2;
+    logic [CountW-1:0]          pup_emitted;
+    logic                       lost_seed;
+    logic [2:0]                 zero1;
+    logic [TauNumW-1:0]         isolated;
+    logic [TauNumW-1:0]         taus;
+    logic [BxW-1:0]             bx;
+  } tau_header_t;
+
+  typedef struct packed {
+    logic [CrcW-1:0] crc;
+    logic [7:0]      tag;
+    logic [15:0]     zero;
+    logic [7:0]      lost_seeds;
+  } tau_trailer_t;
+
+  typedef struct packed {
+    logic               frame_written;
+    logic               frame_dropped;
+    logic [TauNumW-1:0] taus;
+    logic [TauNumW-1:0] isolated;
+    logic [CountW-1:0]  lost_seeds;
+  } tau_cnt_t;
 
   // LOCATED OBJECTS
   // Link object after the region test, as the regionizer hands it to the stores
