@@ -1339,7 +1339,7 @@ Two passes
 A tau has to see slots of higher ``pt`` than its seed, so the stage makes two
 passes over the event. Pass 1 takes slot *s* at cycle ``P + 255 + s`` with the
 jet stage and decides the seeds. Pass 2 takes the same slots again at cycle
-``P + 255 + R + s``, with ``R`` = 48, from a replay store of two banks that
+``P + 255 + R + s``, with ``R`` = 49, from a replay store of two banks that
 event *k* uses by *k* mod 2, and builds the taus. So pass 2 of event *k* runs
 in the same cycles as pass 1 of event *k + 1*. The first event after a reset
 or a relock gets its taus like every other event.

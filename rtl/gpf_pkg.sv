@@ -457,6 +457,7 @@ package gpf_pkg;
   localparam int unsigned JetDiffW = 10;  // clamped differences
   localparam int signed JetDiffClamp = 256;
   localparam int unsigned JetDr2W = 18;  // dR squared of clamped differences
+  localparam int unsigned ConeDr2W = 17;  // dR squared of differences under the clamp
   localparam int unsigned HtW = 20;  // 0.25 GeV
   localparam int unsigned MhtW = 20;  // 0.25 GeV, saturating
   localparam int unsigned MhtXyW = 32;  // 2^-8 of 0.25 GeV
@@ -585,10 +586,10 @@ package gpf_pkg;
   localparam int unsigned NumTaus = 8;  // seed PEs, and tau PEs
   localparam int unsigned TauPeCycles = 3;  // cycles per PE step
   localparam int unsigned TauTapCycle = JetTapCycle;  // pass 1, slot 0 on the framer tap
-  localparam int unsigned TauReplayDelay = 48;  // R, pass 2 slot s at TauTapCycle + R + s
+  localparam int unsigned TauReplayDelay = 49;  // R, pass 2 slot s at TauTapCycle + R + s
   localparam int unsigned TauSeedCloseCycle = 302;  // seed PE 0 hands its seed over, PE j 3j later
   localparam int unsigned TauCloseCycle = 350;  // tau PE 0 closes, PE j closes 3j later
-  localparam int unsigned TauEventCycle = 372;  // event record out of the tau chain
+  localparam int unsigned TauEventCycle = 373;  // event record out of the tau chain
   localparam int unsigned TauDecisionCycle = 376;
   localparam int unsigned TauHeaderPortCycle = 381;  // port cycles after the phase-0 beat
   localparam int unsigned TauFrameWords = 10;
