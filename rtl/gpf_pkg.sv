@@ -588,7 +588,7 @@ package gpf_pkg;
   localparam int unsigned TauTapCycle = JetTapCycle;  // pass 1, slot 0 on the framer tap
   localparam int unsigned TauReplayDelay = 49;  // R, pass 2 slot s at TauTapCycle + R + s
   localparam int unsigned TauSeedCloseCycle = 302;  // seed PE 0 hands its seed over, PE j 3j later
-  localparam int unsigned TauCloseCycle = 350;  // tau PE 0 closes, PE j closes 3j later
+  localparam int unsigned TauCloseCycle = 351;  // tau PE 0 closes, PE j closes 3j later
   localparam int unsigned TauEventCycle = 373;  // event record out of the tau chain
   localparam int unsigned TauDecisionCycle = 376;
   localparam int unsigned TauHeaderPortCycle = 381;  // port cycles after the phase-0 beat
