@@ -32,8 +32,8 @@ module gpf_pf_sums
   localparam logic [PtW-1:0] PtMax = '1;
 
   typedef struct packed {
-    logic [PtW-1:0] pt;
-    had_link_t      had;
+    logic [PtW-1:0]      pt;
+    logic [HadSlotW-1:0] cluster;
   } track_entry_t;
 
   // PT DELAY LINE
@@ -46,11 +46,20 @@ module gpf_pf_sums
   end
 
   // TRACK COPY
+  logic [NumTracks-1:0] linked_q;
   track_entry_t [NumTracks-1:0] track_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) linked_q <= '0;
+    else if (had_slot_i.active) linked_q[had_slot_i.slot[TrkSlotW-1:0]] <= had_link_i.linked;
+  end
 
   always_ff @(posedge clk_i) begin
     if (had_slot_i.active) begin
-      track_q[had_slot_i.slot[TrkSlotW-1:0]] <= '{pt: pt_line_q[LinkDelay-1], had: had_link_i};
+      track_q[had_slot_i.slot[TrkSlotW-1:0]] <= '{
+          pt: pt_line_q[LinkDelay-1],
+          cluster: had_link_i.cluster
+      };
     end
   end
 
@@ -84,15 +93,18 @@ module gpf_pf_sums
   // PAIR READ
   logic look_active_q;
   logic [PairW-1:0] look_pair_q;
+  logic [1:0] look_linked_q;
   track_entry_t [1:0] look_track_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       look_active_q <= 1'b0;
       look_pair_q   <= '0;
+      look_linked_q <= '0;
     end else begin
       look_active_q <= read_active_q;
       look_pair_q   <= read_pair_q;
+      for (int i = 0; i < 2; i++) look_linked_q[i] <= linked_q[{read_pair_q, 1'(i)}];
     end
   end
 
@@ -142,7 +154,7 @@ module gpf_pf_sums
       em_take[i] = (em_linked && !muon[i]) ? ((pt < pt_em) ? pt : pt_em) : '0;
 
       for (int h = 0; h < NumHad; h++) begin
-        had_hit[i][h] = look_track_q[i].had.linked && look_track_q[i].had.cluster == HadSlotW'(h);
+        had_hit[i][h] = look_linked_q[i] && look_track_q[i].cluster == HadSlotW'(h);
       end
     end
   end
@@ -160,25 +172,29 @@ module gpf_pf_sums
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_active_q <= 1'b0;
-      sum_first_q  <= 1'b0;
-      sum_last_q   <= 1'b0;
-      sum_pair_q   <= '0;
+      sum_active_q   <= 1'b0;
+      sum_first_q    <= 1'b0;
+      sum_last_q     <= 1'b0;
+      sum_pair_q     <= '0;
+      sum_muon_q     <= '0;
+      sum_electron_q <= '0;
+      sum_em_hit_q   <= '0;
+      sum_had_hit_q  <= '0;
     end else begin
-      sum_active_q <= look_active_q;
-      sum_first_q  <= look_active_q && look_pair_q == '0;
-      sum_last_q   <= look_active_q && look_pair_q == PairW'(NumPairs - 1);
-      sum_pair_q   <= look_pair_q;
+      sum_active_q   <= look_active_q;
+      sum_first_q    <= look_active_q && look_pair_q == '0;
+      sum_last_q     <= look_active_q && look_pair_q == PairW'(NumPairs - 1);
+      sum_pair_q     <= look_pair_q;
+      sum_muon_q     <= muon;
+      sum_electron_q <= electron;
+      sum_em_hit_q   <= em_hit;
+      sum_had_hit_q  <= had_hit;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    sum_muon_q         <= muon;
-    sum_electron_q     <= electron;
-    sum_em_hit_q       <= em_hit;
     sum_contribution_q <= contribution;
     sum_em_take_q      <= em_take;
-    sum_had_hit_q      <= had_hit;
   end
 
   // HADRONIC SUMS
@@ -206,8 +222,11 @@ module gpf_pf_sums
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (sum_active_q) sum_q <= sum_d;
+  // The sums are reset although an event's first pair clears them, because
+  // synthesis merges that clear into the adder.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sum_q <= '0;
+    else if (sum_active_q) sum_q <= sum_d;
   end
 
   // EM SUBTRACTION
@@ -229,11 +248,13 @@ module gpf_pf_sums
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) em_electron_q <= '0;
+    else if (sum_active_q) em_electron_q <= em_electron_d;
+  end
+
   always_ff @(posedge clk_i) begin
-    if (sum_active_q) begin
-      em_taken_q    <= em_taken_d;
-      em_electron_q <= em_electron_d;
-    end
+    if (sum_active_q) em_taken_q <= em_taken_d;
   end
 
   // The next event rewrites the EM registers while this event's photons are
@@ -241,19 +262,24 @@ module gpf_pf_sums
   logic [NumEm-1:0][PtW-1:0] window_taken_q;
   logic [NumEm-1:0] window_electron_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) window_electron_q <= '0;
+    else if (sum_active_q && sum_last_q) window_electron_q <= em_electron_d;
+  end
+
   always_ff @(posedge clk_i) begin
-    if (sum_active_q && sum_last_q) begin
-      window_taken_q    <= em_taken_d;
-      window_electron_q <= em_electron_d;
-    end
+    if (sum_active_q && sum_last_q) window_taken_q <= em_taken_d;
   end
 
   // TRACK TAGS
   logic [NumTracks-1:0] muon_q;
   logic [NumTracks-1:0] electron_q;
 
-  always_ff @(posedge clk_i) begin
-    if (sum_active_q) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      muon_q     <= '0;
+      electron_q <= '0;
+    end else if (sum_active_q) begin
       for (int i = 0; i < 2; i++) begin
         muon_q[{sum_pair_q, 1'(i)}]     <= sum_muon_q[i];
         electron_q[{sum_pair_q, 1'(i)}] <= sum_electron_q[i];

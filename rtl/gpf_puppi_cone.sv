@@ -106,25 +106,31 @@ module gpf_puppi_cone
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_q <= 1'b0;
-      store_q <= 1'b0;
+      write_q      <= 1'b0;
+      write_live_q <= 1'b0;
+      write_lane_q <= '0;
+      write_set_q  <= '0;
+      store_q      <= 1'b0;
+      store_live_q <= 1'b0;
+      store_lane_q <= '0;
+      store_set_q  <= '0;
     end else begin
-      write_q <= trk_here;
-      store_q <= write_q;
+      write_q      <= trk_here;
+      write_live_q <= trk_valid_i && trk_i.pt != '0;
+      write_lane_q <= trk_slot_i.slot[LaneW-1:0];
+      write_set_q  <= desc_i.set;
+      store_q      <= write_q;
+      store_live_q <= write_live_q;
+      store_lane_q <= write_lane_q;
+      store_set_q  <= write_set_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    write_live_q  <= trk_valid_i && trk_i.pt != '0;
-    write_lane_q  <= trk_slot_i.slot[LaneW-1:0];
-    write_set_q   <= desc_i.set;
     write_eta_q   <= trk_i.eta;
     write_phi_q   <= trk_i.phi;
     write_pt2_q   <= trk_i.pt * trk_i.pt;
 
-    store_live_q  <= write_live_q;
-    store_lane_q  <= write_lane_q;
-    store_set_q   <= write_set_q;
     store_eta_q   <= write_eta_q;
     store_phi_q   <= write_phi_q;
     store_pt2_q   <= write_pt2_q;
