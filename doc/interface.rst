@@ -1968,7 +1968,9 @@ Where requests meet
      - Blocked. It is neither a seed nor a lost seed, and can still join a
        signal
    * - A charged hadron that would be a ninth seed
-     - Counted as a lost seed. It can still join a signal
+     - Counted as a lost seed. It lies in no seed's signal cone, so it joins
+       no signal, and it counts in the isolation of every tau whose
+       isolation cone holds it
    * - ``iso * 256`` exactly ``pt * rel_iso``
      - The tau is isolated
    * - Pass 2 of event *k* and pass 1 of event *k + 1* in one cycle with

@@ -53,11 +53,11 @@ def load_case(path):
 
 
 # JET EVENTS
-def core_track(config, local_eta, local_phi, output_pt):
+def core_track(config, local_eta, local_phi, output_pt, charge=1):
     """A PV track in the core whose charged candidate has the given output pt."""
     eta = max(-2048, min(2047, local_eta + config["center_eta"]))
     return Track(pt=min(0xFFFF, 2 * output_pt), eta=eta, phi=wrap_phi(local_phi + config["center_phi"]), z0=0,
-                 charge=1)
+                 charge=charge)
 
 
 def seed_grid(config, count=17, bx=0, joiner=True):
@@ -84,4 +84,28 @@ def seed_grid(config, count=17, bx=0, joiner=True):
 def saturated_jet(config, count=5, bx=0):
     """count tracks at full output pt within a few units of the core centre, one jet whose sum passes 65535."""
     tracks = [core_track(config, 0, index, PT_OUT_MAX) for index in range(count)]
+    return EventObjects(bx=bx, tracks=tracks, vertex=Vertex(0))
+
+
+# TAU EVENTS
+def tau_seed_row(config, count=9, bx=0, blocked=True):
+    """Charged hadrons that each seed a tau, in falling pt, farther apart than the signal cone.
+
+    Charges alternate from h+. Seeds past the eighth are lost. With blocked, a
+    hadron at the seed threshold next to the first seed comes last in the
+    PUPPI stream and joins the first tau.
+    """
+    spacing = math.isqrt(config["signal_dr2"]) + 1
+    etas = range(-config["core_eta_half"], config["core_eta_half"], spacing)
+    phis = range(-config["core_phi_half"], config["core_phi_half"], spacing)
+    points = [(eta, phi) for phi in phis for eta in etas][:count]
+    if len(points) < count or count + blocked > CAPACITY[TRK]:
+        raise ValueError(f"the core holds {len(points)} seeds {spacing} apart, {count} asked")
+
+    lowest = max(config["tau_seed_threshold"], config["pup_thr_hadron"], 1)
+    tracks = [core_track(config, eta, phi, lowest + count - index, charge=1 - index % 2)
+              for index, (eta, phi) in enumerate(points)]
+    if blocked:
+        eta, phi = points[0]
+        tracks.append(core_track(config, eta + 1, phi, lowest, charge=0))
     return EventObjects(bx=bx, tracks=tracks, vertex=Vertex(0))

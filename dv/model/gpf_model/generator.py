@@ -21,6 +21,7 @@ SEEDS = {
     "lags": 11113,
     "physics": 12109,
     "saturated": 13007,
+    "taus": 14009,
 }
 
 GEOMETRY_KEYS = ("center_eta", "center_phi", "core_eta_half", "core_phi_half", "halo_eta", "halo_phi")
@@ -38,6 +39,15 @@ ISOLATION = 90            # leptons stay this far from every jet axis
 JET_SEPARATION = 140
 PION_EM_SHARE = (0.05, 0.35)
 PION_HAD_SPREAD = 0.15
+
+# Hadronic taus
+TAU_KINDS = ("one_prong", "one_prong_photons", "three_prongs")
+TAU_KIND_WEIGHTS = (0.35, 0.4, 0.25)
+TAU_PRONG_RADIUS = 10         # prongs around the axis, so every pair stays inside the reset signal cone
+TAU_PHOTON_RADIUS = (4, 18)   # photons around the charged hadron, clear of its own EM deposit
+TAU_CLEARANCE = 100           # nothing else this near an isolated tau, R = 0.4 is 92
+TAU_JET_RADIUS = (26, 80)     # hadrons of a jet around a tau, outside the signal cone
+TAU_HADRON_SHARE = (0.6, 0.95)
 
 
 @dataclass
@@ -530,6 +540,113 @@ class Generator:
             while event.room("muons") > 0:
                 self.add_muon(event, self.region_point(), int(self.rng.exponential(80)) + 8)
         return self.to_objects(event, bx)
+
+    # hadronic taus
+    def tau_hadron(self, event, point, pt, vertex_z0, charge):
+        """A charged hadron from the PV with a small EM deposit and a hadronic deposit below its track pt."""
+        if not self.add_track(event, point, pt, vertex_z0 + int(self.rng.integers(-3, 4)), charge):
+            return
+        em_pt = round(pt * self.rng.uniform(*PION_EM_SHARE))
+        self.add_deposit(event, "em", self.near(point, 1), em_pt, int(self.rng.integers(0, 8)), True)
+        had_pt = round(max(1, pt - em_pt) * self.rng.uniform(*TAU_HADRON_SHARE))
+        self.add_deposit(event, "hadronic", self.near(point, 1), had_pt, int(self.rng.integers(0, 16)), True)
+
+    def tau_decay(self, event, axis, kind, vertex_z0):
+        """One hadronic tau decay of the given kind around axis, in region-local units."""
+        if kind == "three_prongs":
+            sign = int(self.rng.integers(0, 2))
+            charges = [sign, sign, 1 - sign]
+            for charge in charges:
+                pt = int(self.rng.exponential(80)) + 48
+                self.tau_hadron(event, self.ring_point(axis, 0, TAU_PRONG_RADIUS), pt, vertex_z0, charge)
+            return
+
+        point = self.ring_point(axis, 0, 3)
+        pt = int(self.rng.exponential(160)) + 60
+        self.tau_hadron(event, point, pt, vertex_z0, int(self.rng.integers(0, 2)))
+        if kind == "one_prong_photons":
+            for _ in range(int(self.rng.integers(1, 3))):
+                photon_pt = round(pt * self.rng.uniform(0.3, 2.5))
+                self.add_deposit(event, "em", self.ring_point(point, *TAU_PHOTON_RADIUS), photon_pt,
+                                 int(self.rng.integers(0, 8)))
+
+    def tau_surroundings(self, event, axis, vertex_z0):
+        """Collimated hadrons of a jet around a tau, in its isolation cone."""
+        for _ in range(int(self.rng.integers(2, 6))):
+            pt = int(self.rng.exponential(50)) + 8
+            self.tau_hadron(event, self.ring_point(axis, *TAU_JET_RADIUS), pt, vertex_z0,
+                            int(self.rng.integers(0, 2)))
+        for _ in range(int(self.rng.integers(0, 3))):
+            self.neutral_hadron(event, axis)
+        for _ in range(int(self.rng.integers(0, 3))):
+            self.add_deposit(event, "em", self.ring_point(axis, *TAU_JET_RADIUS), int(self.rng.exponential(40)) + 8,
+                             int(self.rng.integers(0, 8)))
+
+    def tau_axes(self, isolated):
+        """One axis in the core per tau, far enough apart for the isolated ones to stay clear."""
+        core_eta, core_phi = self.geometry["core_eta_half"], self.geometry["core_phi_half"]
+        margin_eta, margin_phi = min(24, core_eta // 4), min(24, core_phi // 4)
+        axes = []
+        for alone in isolated:
+            reach = TAU_PRONG_RADIUS + TAU_PHOTON_RADIUS[1] if alone else TAU_JET_RADIUS[1]
+            for _ in range(60):
+                axis = (int(self.rng.integers(-core_eta + margin_eta, core_eta - margin_eta)),
+                        int(self.rng.integers(-core_phi + margin_phi, core_phi - margin_phi)))
+                if all(np.hypot(axis[0] - other[0], axis[1] - other[1]) >= TAU_CLEARANCE + max(reach, other_reach)
+                       for other, other_reach in axes):
+                    axes.append((axis, reach))
+                    break
+        return [axis for axis, _reach in axes]
+
+    def away_from(self, axes, tries=40):
+        """A region point at least TAU_CLEARANCE from every axis, or None."""
+        for _ in range(tries):
+            point = self.region_point()
+            if all(np.hypot(point[0] - axis[0], point[1] - axis[1]) >= TAU_CLEARANCE for axis in axes):
+                return point
+        return None
+
+    def taus(self, bx=0, count=None, kinds=None, isolated=None):
+        """An event of hadronic tau decays with some pile-up.
+
+        count taus (1 to 3 when None), each of a kind from TAU_KINDS, isolated
+        or inside a jet. An isolated tau has no other object within
+        TAU_CLEARANCE of its axis. Taus that do not fit in the core are left out.
+        """
+        vertex_z0 = int(np.clip(self.rng.normal(0, Z0_SIGMA), -2000, 2000))
+        event = LocalEvent(vertex_z0)
+        count = int(self.rng.integers(1, 4)) if count is None else count
+        if kinds is None:
+            kinds = [TAU_KINDS[int(self.rng.choice(len(TAU_KINDS), p=TAU_KIND_WEIGHTS))] for _ in range(count)]
+        if isolated is None:
+            isolated = [bool(self.rng.integers(0, 2)) for _ in range(count)]
+        axes = self.tau_axes(isolated)
+        quiet = [axis for axis, alone in zip(axes, isolated) if alone]
+
+        # decays, then the jets around the taus that are not isolated
+        for axis, kind in zip(axes, kinds):
+            self.tau_decay(event, axis, kind, vertex_z0)
+        for axis, alone in zip(axes, isolated):
+            if not alone:
+                self.tau_surroundings(event, axis, vertex_z0)
+
+        # pile-up, clear of the isolated taus
+        vertices = self.pileup_vertices(int(self.rng.integers(2, 6)), vertex_z0)
+        for _ in range(int(self.rng.integers(2, 10))):
+            point = self.away_from(quiet)
+            if point is not None:
+                z0 = vertices[int(self.rng.integers(0, len(vertices)))] + int(self.rng.integers(-4, 5))
+                self.add_track(event, point, int(self.rng.exponential(12)) + 1, z0)
+        for kind in ("hadronic", "em"):
+            for _ in range(int(self.rng.integers(0, 3))):
+                point = self.away_from(quiet)
+                if point is not None:
+                    self.add_deposit(event, kind, point, int(self.rng.exponential(16)) + 1,
+                                     int(self.rng.integers(0, 16)))
+        return self.to_objects(event, bx)
+
+    def tau_run(self, first_bx, count):
+        return [self.taus(bx) for bx in bx_sequence(first_bx, count)]
 
     def physics_full(self, bx=0):
         return self.physics(bx, full=True)

@@ -4,7 +4,7 @@ from .cadence import run_cadence
 from .candidates import charged_candidates, neutral_candidates, neutral_seeds, pv_flags, subtract
 from .formats import (CAPACITY, CLOSE_PHASE, DECISION_PHASE, EM, HAD, HEADER_PHASE, JET_DECISION_PHASE,
                       JET_FRAME_WORDS, JET_HEADER_PHASE, LINKS, MU, PUP_HEADER_TAG, PUP_TRAILER_TAG, SIDES,
-                      unpack_vertex)
+                      TAU_DECISION_PHASE, TAU_FRAME_WORDS, TAU_HEADER_PHASE, unpack_vertex)
 from .framer import OutputBuffer, build_frame
 from .halo import BANK_READ_PHASE, check_halo_in, receive_side, send, store_event
 from .jets import JetOutcome, build_jet_frame, run_jets
@@ -14,6 +14,7 @@ from .receiver import run_link
 from .regs import (BY_NAME, COUNTER_NAMES, FLAG_COUNTERS, CounterBank, Timeline, config_for, decode,
                    run_apb_writes, shadow_at)
 from .sorter import sort_and_truncate
+from .taus import TauOutcome, build_tau_frame, run_taus
 
 # Internal delays the specification leaves open. A read inside one of these windows is not predicted.
 COUNT_SLACK = 16          # per-link counters after the beat that counts
@@ -26,8 +27,9 @@ class Trace:
 
     beats holds one list per link of (cycle, data, last, user) transfers, apb
     the accesses as (cycle, write, address, data, strobes). out_transfers,
-    pup_transfers and jet_transfers are the cycles of the words accepted on the
-    main, the PUPPI and the jet lane, or None for a lane that was always ready.
+    pup_transfers, jet_transfers and tau_transfers are the cycles of the words
+    accepted on the main, the PUPPI, the jet and the tau lane, or None for a
+    lane that was always ready.
     halo_in maps "minus" and "plus" to the HaloBeat list of that input group in
     cycle order.
     """
@@ -40,6 +42,7 @@ class Trace:
     pup_transfers: list | None = None
     halo_in: dict = field(default_factory=dict)
     jet_transfers: list | None = None
+    tau_transfers: list | None = None
 
 
 @dataclass
@@ -53,7 +56,8 @@ class Event:
     whether its PUPPI frame was dropped, and the 48 frame words (None when
     dropped). The jet_ fields are the jet lane of the event. Its jets are
     found for every event, and jet_words stays None when the jet frame was
-    dropped or its decision lies after the end of the trace.
+    dropped or its decision lies after the end of the trace. The tau_ fields
+    follow the same rules for the tau lane.
     """
 
     phase0: int
@@ -94,6 +98,10 @@ class Event:
     jet_decided: bool = False
     jet_dropped: bool = False
     jet_words: list | None = None
+    tau: TauOutcome | None = None
+    tau_decided: bool = False
+    tau_dropped: bool = False
+    tau_words: list | None = None
 
     @property
     def header_cycle(self):
@@ -115,10 +123,22 @@ class Event:
     def jet_emitted(self):
         return len(self.jet.jets)
 
+    @property
+    def tau_header_cycle(self):
+        return self.phase0 + TAU_HEADER_PHASE
+
+    @property
+    def tau_decision_cycle(self):
+        return self.phase0 + TAU_DECISION_PHASE
+
+    @property
+    def tau_emitted(self):
+        return len(self.tau.taus)
+
 
 @dataclass
 class Result:
-    """frames, pup_frames and jet_frames hold the written frames of each lane in lane order."""
+    """frames, pup_frames, jet_frames and tau_frames hold the written frames of each lane in lane order."""
 
     events: list
     frames: list
@@ -133,6 +153,7 @@ class Result:
     pup_frames: list = field(default_factory=list)
     halo_out: list = field(default_factory=list)     # HaloBeat of every cycle the output group is not all zero
     jet_frames: list = field(default_factory=list)
+    tau_frames: list = field(default_factory=list)
 
 
 def beyond_capacity(link, link_event):
@@ -206,7 +227,8 @@ class Model:
         buffer = OutputBuffer(trace.out_transfers)
         pup_buffer = OutputBuffer(trace.pup_transfers)
         jet_buffer = OutputBuffer(trace.jet_transfers, JET_FRAME_WORDS)
-        events, frames, pup_frames, jet_frames = [], [], [], []
+        tau_buffer = OutputBuffer(trace.tau_transfers, TAU_FRAME_WORDS)
+        events, frames, pup_frames, jet_frames, tau_frames = [], [], [], [], []
         for index, start in enumerate(starts):
             config = configs[index]
             link_events = [link_result.events[index] for link_result in links]
@@ -232,7 +254,8 @@ class Model:
                 pup_frames.append(event.pup_words)
             self.count_event(event, counters)
 
-            # The jet decision comes 108 cycles after the others, so it can fall after the end of the trace
+            # The jet and tau decisions come 108 and 125 cycles after the others, so they can fall after the end of
+            # the trace
             if event.jet_decision_cycle <= end:
                 event.jet_decided = True
                 written, dropped_flag = jet_buffer.decide(event.jet_decision_cycle, event.jet_header_cycle)
@@ -242,6 +265,16 @@ class Model:
                                                       event.vtx_missing, dropped_flag, event.halo_flags)
                     jet_frames.append(event.jet_words)
                 self.count_jets(event, counters)
+
+            if event.tau_decision_cycle <= end:
+                event.tau_decided = True
+                written, dropped_flag = tau_buffer.decide(event.tau_decision_cycle, event.tau_header_cycle)
+                event.tau_dropped = not written
+                if written:
+                    event.tau_words = build_tau_frame(event.bx, event.tau, event.pup_emitted, event.flags,
+                                                      event.vtx_missing, dropped_flag, event.halo_flags)
+                    tau_frames.append(event.tau_words)
+                self.count_taus(event, counters)
             events.append(event)
 
         # APB READS
@@ -253,7 +286,7 @@ class Model:
         return Result(events=events, frames=frames, counters=settled, apb_reads=reads, lock_log=cadence.lock_log,
                       apb_responses=responses, unsettled=unsettled, started=len(starts),
                       commit_busy=apb.tracker.busy, commit_pending=apb.tracker.pending, pup_frames=pup_frames,
-                      halo_out=sending.beats, jet_frames=jet_frames)
+                      halo_out=sending.beats, jet_frames=jet_frames, tau_frames=tau_frames)
 
     def build_event(self, start, config, link_events, counters, side_events=()):
         # STORES
@@ -314,6 +347,7 @@ class Model:
         event.pup_emitted = len(emitted_words)
         event.pup_emitted_words = emitted_words
         event.jet = run_jets(emitted_words, len(emitted_words), config)
+        event.tau = run_taus(emitted_words, len(emitted_words), config)
         return event
 
     def count_exchange(self, start, side_events, logs, counters):
@@ -356,6 +390,13 @@ class Model:
         counters.add("JET_JETS", decision, amount=len(event.jet.jets))
         counters.add("JET_UNCLUSTERED", decision, amount=len(event.jet.unclustered))
         counters.add("JET_LOST_SEEDS", decision, amount=len(event.jet.lost_seeds))
+
+    def count_taus(self, event, counters):
+        decision = event.tau_decision_cycle
+        counters.add("TAU_FRAMES_DROPPED" if event.tau_dropped else "TAU_FRAMES", decision)
+        counters.add("TAU_TAUS", decision, amount=len(event.tau.taus))
+        counters.add("TAU_ISOLATED", decision, amount=event.tau.isolated_count)
+        counters.add("TAU_LOST_SEEDS", decision, amount=len(event.tau.lost_seeds))
 
     def answer_reads(self, trace, apb, counters, cadence):
         locked = Timeline()

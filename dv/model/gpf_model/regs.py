@@ -53,12 +53,14 @@ HALO_COUNTERS = ("HALO_MINUS_FLAGGED", "HALO_MINUS_STORED", "HALO_MINUS_DISCARDE
 HALO_COUNTER_BASE = 0x340
 JET_COUNTERS = ("JET_FRAMES", "JET_FRAMES_DROPPED", "JET_JETS", "JET_UNCLUSTERED", "JET_LOST_SEEDS")
 JET_COUNTER_BASE = 0x360
+TAU_COUNTERS = ("TAU_FRAMES", "TAU_FRAMES_DROPPED", "TAU_TAUS", "TAU_ISOLATED", "TAU_LOST_SEEDS")
+TAU_COUNTER_BASE = 0x374
 FLAG_COUNTERS = {"bx_mismatch": "BX_MISMATCH", "truncated": "TRUNCATED", "overlong": "OVERLONG",
                  "missing": "MISSING", "framing": "FRAMING"}
 
 REGISTERS = [
     Register("ID", 0x000, "RO", (Field("id", 0, 32, 0x47504643),)),
-    Register("VERSION", 0x004, "RO", (Field("version", 0, 32, 0x00010300),)),
+    Register("VERSION", 0x004, "RO", (Field("version", 0, 32, 0x00010400),)),
     Register("CTRL", 0x008, "RW", (Field("cnt_clear", 0, 1, 0),)),
     Register("COMMIT", 0x00C, "RW", (Field("commit", 0, 1, 0),)),
     Register("STATUS", 0x010, "RO", (Field("locked", 0, 1, 0), Field("commit_busy", 1, 1, 0),
@@ -99,6 +101,9 @@ REGISTERS += [
     _shadow("JET_SEED", 0x0C8, Field("seed_threshold", 0, 14, 20)),
     _shadow("JET_CONE", 0x0CC, Field("cone_dr2", 0, 16, 8404)),
     _shadow("JET_HT", 0x0D0, Field("ht_threshold", 0, 16, 120), Field("ht_eta", 16, 11, 550)),
+    _shadow("TAU_SEED", 0x0D4, Field("tau_seed_threshold", 0, 14, 20)),
+    _shadow("TAU_CONE", 0x0D8, Field("signal_dr2", 0, 16, 525), Field("iso_dr2", 16, 16, 8404)),
+    _shadow("TAU_ISO", 0x0DC, Field("rel_iso", 0, 8, 64)),
 ]
 REGISTERS += [_shadow(f"HAD_RES{i}", 0x100 + 4 * i, Field(f"had_res{i}", 0, 16, 16 + 8 * i)) for i in range(16)]
 REGISTERS += [_shadow(f"EM_RES{i}", 0x140 + 4 * i, Field(f"em_res{i}", 0, 16, 8 + 4 * i)) for i in range(16)]
@@ -107,6 +112,7 @@ REGISTERS += [Register(f"{prefix}_{name}", 0x200 + 0x40 * link + 4 * index, "CNT
 REGISTERS += [Register(name, 0x300 + 4 * index, "CNT") for index, name in enumerate(EVENT_COUNTERS)]
 REGISTERS += [Register(name, HALO_COUNTER_BASE + 4 * index, "CNT") for index, name in enumerate(HALO_COUNTERS)]
 REGISTERS += [Register(name, JET_COUNTER_BASE + 4 * index, "CNT") for index, name in enumerate(JET_COUNTERS)]
+REGISTERS += [Register(name, TAU_COUNTER_BASE + 4 * index, "CNT") for index, name in enumerate(TAU_COUNTERS)]
 
 BY_OFFSET = {register.offset: register for register in REGISTERS}
 BY_NAME = {register.name: register for register in REGISTERS}

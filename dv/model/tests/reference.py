@@ -11,6 +11,7 @@ SPEC_RESET = dict(
     pup_weight_threshold=16, pup_thr_hadron=4, pup_thr_electron=4, pup_thr_muon=4, pup_thr_neutral=4,
     pup_thr_photon=4, send_enable=0, rx_minus_enable=0, rx_plus_enable=0,
     seed_threshold=20, cone_dr2=8404, ht_threshold=120, ht_eta=550,
+    tau_seed_threshold=20, signal_dr2=525, iso_dr2=8404, rel_iso=64,
 )
 
 THRESHOLD = {0: "thr_neutral", 1: "thr_photon", 2: "thr_hadron", 3: "thr_hadron", 4: "thr_electron",

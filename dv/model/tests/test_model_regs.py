@@ -31,17 +31,17 @@ def write(cycle, address, data, strobes=0xF):
 def test_reset_values_and_constants():
     addresses = [0x000, 0x004, 0x008, 0x00C, 0x040, 0x044, 0x048, 0x04C, 0x050, 0x064, 0x068, 0x06C, 0x070,
                  0x074, 0x080, 0x084, 0x088, 0x090, 0x0A0, 0x100, 0x13C, 0x140, 0x17C, 0x0B0, 0x0B4, 0x0B8, 0x0BC,
-                 0x0C0, 0x0C4, 0x08C, 0x0C8, 0x0CC, 0x0D0]
+                 0x0C0, 0x0C4, 0x08C, 0x0C8, 0x0CC, 0x0D0, 0x0D4, 0x0D8, 0x0DC]
     result = run([read(1 + index, address) for index, address in enumerate(addresses)], event_count=1)
-    expected = [0x47504643, 0x00010300, 0, 0, 0, (80 << 16) | 172, (72 << 16) | 72, (26 << 16) | 1, 4,
+    expected = [0x47504643, 0x00010400, 0, 0, 0, (80 << 16) | 172, (72 << 16) | 72, (26 << 16) | 1, 4,
                 (573 << 16) | 344, 688, (12 << 16) | 8, (24 << 16) | 16, 2101, (8 << 8) | 8, 0x20,
                 (4727 << 16) | 5, 1024, 512, 16, 16 + 8 * 15, 8, 8 + 4 * 15, 16 << 16, 4, 4, 4, 4, 4, 0, 20, 8404,
-                (550 << 16) | 120]
+                (550 << 16) | 120, 20, (8404 << 16) | 525, 64]
     assert result.apb_reads == [(value, 0) for value in expected]
 
 
 def test_unmapped_and_read_only_accesses():
-    apb = [read(1, 0x018), read(2, 0x0D4), read(3, 0x224), write(4, 0x000, 5), write(5, 0x300, 5),
+    apb = [read(1, 0x018), read(2, 0x0E0), read(3, 0x224), write(4, 0x000, 5), write(5, 0x300, 5),
            write(6, 0x3FC, 5), read(7, 0x001), read(9, APB_ERRORS)]
     result = run(apb, event_count=1)
     assert result.apb_responses[:7] == [(0, 1), (0, 1), (0, 1), (0, 1), (0, 1), (0, 1), (0x47504643, 0)]
@@ -205,11 +205,15 @@ def test_encode_decode_round_trip():
                       had_res=tuple(int(value) for value in rng.integers(0, 1 << 16, 16)),
                       em_res=tuple(int(value) for value in rng.integers(0, 1 << 16, 16)),
                       pup_weight_threshold=int(rng.integers(0, 1 << 9)),
+                      tau_seed_threshold=int(rng.integers(0, 1 << 14)), signal_dr2=int(rng.integers(0, 1 << 16)),
+                      iso_dr2=int(rng.integers(0, 1 << 16)), rel_iso=int(rng.integers(0, 1 << 8)),
                       **{f"pup_thr_{name}": int(rng.integers(0, 1 << 14))
                          for name in ("hadron", "electron", "muon", "neutral", "photon")})
         assert config_from_shadow(shadow_from_config(config)) == config
     with pytest.raises(ValueError):
         shadow_from_config(dict(SPEC_RESET, res_k=256))
+    with pytest.raises(ValueError):
+        shadow_from_config(dict(SPEC_RESET, rel_iso=256))
 
 
 def test_new_fields_reach_the_event_config():
@@ -227,3 +231,16 @@ def test_new_fields_reach_the_event_config():
     assert config["puppi_rms"] == (512, 512, 512, 700)
     assert config["had_res"][15] == 999 and config["em_res"][0] == 7
     assert result.apb_reads[-1] == (0xFF00, 0)
+
+
+def test_tau_fields_reach_the_event_config():
+    # Words as the register map lays them out, written by hand, with bits outside the fields set
+    apb = [write(1, 0x0D4, 0xFFFFC000 | 77), write(2, 0x0D8, (9000 << 16) | 400), write(3, 0x0DC, 0x1FF),
+           write(4, COMMIT, 1), read(5, 0x0D4), read(6, 0x0D8), read(7, 0x0DC), write(8, 0x37C, 1), read(9, 0x37C)]
+    result = run(apb, event_count=2)
+    config = result.events[0].config
+    assert (config["tau_seed_threshold"], config["signal_dr2"], config["iso_dr2"], config["rel_iso"]) == (
+        77, 400, 9000, 0xFF)
+    assert config["seed_threshold"] == 20 and config["cone_dr2"] == 8404
+    assert result.apb_responses[4:7] == [(77, 0), ((9000 << 16) | 400, 0), (0xFF, 0)]
+    assert result.apb_responses[7] == (0, 1) and result.apb_responses[8] == (0, 0)
