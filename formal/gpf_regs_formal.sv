@@ -20,7 +20,8 @@ module gpf_regs_formal #(
     input gpf_pkg::event_cnt_t                           pup_event_cnt_i,
     input gpf_pkg::halo_rx_cnt_t [gpf_pkg::NumSides-1:0] halo_rx_cnt_i,
     input gpf_pkg::halo_cnt_t                            halo_cnt_i,
-    input gpf_pkg::jet_cnt_t                             jet_cnt_i
+    input gpf_pkg::jet_cnt_t                             jet_cnt_i,
+    input gpf_pkg::tau_cnt_t                             tau_cnt_i
 );
 
   import gpf_pkg::cfg_t;
@@ -31,6 +32,8 @@ module gpf_regs_formal #(
   import gpf_pkg::halo_cfg_default;
   import gpf_pkg::jet_cfg_t;
   import gpf_pkg::jet_cfg_default;
+  import gpf_pkg::tau_cfg_t;
+  import gpf_pkg::tau_cfg_default;
 
   // Every settings port, compared as one
   typedef struct packed {
@@ -38,10 +41,11 @@ module gpf_regs_formal #(
     pup_cfg_t  pup;
     halo_cfg_t halo;
     jet_cfg_t  jet;
+    tau_cfg_t  tau;
   } settings_t;
 
   localparam settings_t SettingsDefault = {
-    cfg_default(), pup_cfg_default(), halo_cfg_default(), jet_cfg_default()
+    cfg_default(), pup_cfg_default(), halo_cfg_default(), jet_cfg_default(), tau_cfg_default()
   };
 
   localparam int unsigned CountW = $clog2(MaxInFlight + 1);
@@ -140,10 +144,11 @@ module gpf_regs_formal #(
   pup_cfg_t pup_cfg;
   halo_cfg_t halo_cfg;
   jet_cfg_t jet_cfg;
+  tau_cfg_t tau_cfg;
   settings_t cfg;
   logic commit_now;
 
-  assign cfg = {main_cfg, pup_cfg, halo_cfg, jet_cfg};
+  assign cfg = {main_cfg, pup_cfg, halo_cfg, jet_cfg, tau_cfg};
 
   gpf_regs u_regs (
       .clk_i           (clk_i),
@@ -176,7 +181,9 @@ module gpf_regs_formal #(
       .halo_rx_cnt_i   (halo_rx_cnt_i),
       .halo_cnt_i      (halo_cnt_i),
       .jet_cfg_o       (jet_cfg),
-      .jet_cnt_i       (jet_cnt_i)
+      .jet_cnt_i       (jet_cnt_i),
+      .tau_cfg_o       (tau_cfg),
+      .tau_cnt_i       (tau_cnt_i)
   );
 
   // ADDRESS DECODE
@@ -196,7 +203,7 @@ module gpf_regs_formal #(
   assign write = access && pwrite_i;
 
   assign commit_word = page == 4'h0 && word == 6'h03;
-  assign shadow_word = (page == 4'h0 && word >= 6'h10 && word <= 6'h34) || (page == 4'h1 && word <= 6'h1F);
+  assign shadow_word = (page == 4'h0 && word >= 6'h10 && word <= 6'h37) || (page == 4'h1 && word <= 6'h1F);
   assign status_read = access && !pwrite_i && page == 4'h0 && word == 6'h04;
 
   // COMMIT MODEL

@@ -37,14 +37,17 @@ module gpf_regs
     input  halo_cnt_t                   halo_cnt_i,
     // jet lane
     output jet_cfg_t                    jet_cfg_o,
-    input  jet_cnt_t                    jet_cnt_i
+    input  jet_cnt_t                    jet_cnt_i,
+    // tau lane
+    output tau_cfg_t                    tau_cfg_o,
+    input  tau_cnt_t                    tau_cnt_i
 );
 
   `include "gpf_assert.svh"
 
   localparam int unsigned InFlightW = 4;
   localparam logic [31:0] IdValue = 32'h4750_4643;
-  localparam logic [31:0] VersionValue = 32'h0001_0300;
+  localparam logic [31:0] VersionValue = 32'h0001_0400;
 
   // ADDRESS MAP
   // Pages are paddr_i[11:8], words within a page are paddr_i[7:2].
@@ -80,8 +83,11 @@ module gpf_regs
   localparam logic [5:0] WordJetSeed = 6'h32;
   localparam logic [5:0] WordJetCone = 6'h33;
   localparam logic [5:0] WordJetHt = 6'h34;
+  localparam logic [5:0] WordTauSeed = 6'h35;
+  localparam logic [5:0] WordTauCone = 6'h36;
+  localparam logic [5:0] WordTauIso = 6'h37;
   localparam logic [5:0] WordShadowFirst = WordRegionCenter;
-  localparam logic [5:0] WordShadowLast = WordJetHt;
+  localparam logic [5:0] WordShadowLast = WordTauIso;
   localparam logic [3:0] GroupMedian = 4'h9;  // words 0x24 to 0x27
   localparam logic [3:0] GroupRms = 4'hA;  // words 0x28 to 0x2B
   localparam logic [1:0] BlockHadRes = 2'd0;
@@ -137,6 +143,9 @@ module gpf_regs
   jet_cfg_t jet_cfg_d;
   jet_cfg_t jet_cfg_q;
   jet_cfg_t jet_cfg_written;
+  tau_cfg_t tau_cfg_d;
+  tau_cfg_t tau_cfg_q;
+  tau_cfg_t tau_cfg_written;
 
   logic pending_d;
   logic pending_q;
@@ -222,6 +231,9 @@ module gpf_regs
           WordJetSeed: read_data = {18'd0, jet_cfg_q.seed_threshold};
           WordJetCone: read_data = {16'd0, jet_cfg_q.cone_dr2};
           WordJetHt: read_data = {5'd0, jet_cfg_q.ht_eta, jet_cfg_q.ht_threshold};
+          WordTauSeed: read_data = {18'd0, tau_cfg_q.seed_threshold};
+          WordTauCone: read_data = {tau_cfg_q.iso_dr2, tau_cfg_q.signal_dr2};
+          WordTauIso: read_data = {24'd0, tau_cfg_q.rel_iso};
           default: begin
             if (thr_word) read_data = {18'd0, cfg_q.pt_threshold[thr_class]};
             else if (pup_thr_word) read_data = {18'd0, pup_cfg_q.pt_threshold[pup_thr_class]};
@@ -249,6 +261,7 @@ module gpf_regs
     pup_cfg_written = pup_cfg_q;
     halo_cfg_written = halo_cfg_q;
     jet_cfg_written = jet_cfg_q;
+    tau_cfg_written = tau_cfg_q;
     if (page == PageResolution) begin
       if (block == BlockHadRes) cfg_written.had_res[entry] = merged[15:0];
       else cfg_written.em_res[entry] = merged[15:0];
@@ -303,6 +316,12 @@ module gpf_regs
           jet_cfg_written.ht_threshold = merged[15:0];
           jet_cfg_written.ht_eta = merged[26:16];
         end
+        WordTauSeed: tau_cfg_written.seed_threshold = merged[13:0];
+        WordTauCone: begin
+          tau_cfg_written.signal_dr2 = merged[15:0];
+          tau_cfg_written.iso_dr2 = merged[31:16];
+        end
+        WordTauIso: tau_cfg_written.rel_iso = merged[7:0];
         default: begin
           if (thr_word) cfg_written.pt_threshold[thr_class] = merged[13:0];
           else if (pup_thr_word) pup_cfg_written.pt_threshold[pup_thr_class] = merged[13:0];
@@ -318,6 +337,7 @@ module gpf_regs
   assign pup_cfg_d = (write_ok && shadow) ? pup_cfg_written : pup_cfg_q;
   assign halo_cfg_d = (write_ok && shadow) ? halo_cfg_written : halo_cfg_q;
   assign jet_cfg_d = (write_ok && shadow) ? jet_cfg_written : jet_cfg_q;
+  assign tau_cfg_d = (write_ok && shadow) ? tau_cfg_written : tau_cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -325,11 +345,13 @@ module gpf_regs
       pup_cfg_q <= pup_cfg_default();
       halo_cfg_q <= halo_cfg_default();
       jet_cfg_q <= jet_cfg_default();
+      tau_cfg_q <= tau_cfg_default();
     end else begin
       cfg_q <= cfg_d;
       pup_cfg_q <= pup_cfg_d;
       halo_cfg_q <= halo_cfg_d;
       jet_cfg_q <= jet_cfg_d;
+      tau_cfg_q <= tau_cfg_d;
     end
   end
 
@@ -337,6 +359,7 @@ module gpf_regs
   assign pup_cfg_o = pup_cfg_q;
   assign halo_cfg_o = halo_cfg_q;
   assign jet_cfg_o = jet_cfg_q;
+  assign tau_cfg_o = tau_cfg_q;
 
   // COMMIT TOKEN
   // An event that starts in the decision cycle is counted as in flight, so
@@ -404,6 +427,7 @@ module gpf_regs
       .halo_rx_cnt_i,
       .halo_cnt_i,
       .jet_cnt_i,
+      .tau_cnt_i,
       .hit_o      (counter_word),
       .rdata_o    (counter_data)
   );
@@ -429,6 +453,8 @@ module gpf_regs
   `GPF_ASSERT(HaloShadowOnlyByWrite, $past(write_ok && shadow) || halo_cfg_q == $past(halo_cfg_q))
   `GPF_ASSERT(JetShadowHeldWhileBusy, !$past(busy_q) || jet_cfg_q == $past(jet_cfg_q))
   `GPF_ASSERT(JetShadowOnlyByWrite, $past(write_ok && shadow) || jet_cfg_q == $past(jet_cfg_q))
+  `GPF_ASSERT(TauShadowHeldWhileBusy, !$past(busy_q) || tau_cfg_q == $past(tau_cfg_q))
+  `GPF_ASSERT(TauShadowOnlyByWrite, $past(write_ok && shadow) || tau_cfg_q == $past(tau_cfg_q))
   `GPF_ASSERT(PendingImpliesBusy, !pending_q || busy_q)
   `GPF_ASSERT(CommitSetsBusy, !$past(commit_write) || (pending_q && busy_q))
   `GPF_ASSERT(PendingHeld, !$past(pending_q) || pending_q || $past(commit_take_i) || commit_now_o)

@@ -14,6 +14,7 @@ module gpf_regs_counters
     input  halo_rx_cnt_t [NumSides-1:0] halo_rx_cnt_i,
     input  halo_cnt_t                   halo_cnt_i,
     input  jet_cnt_t                    jet_cnt_i,
+    input  tau_cnt_t                    tau_cnt_i,
     output logic                        hit_o,            // paddr_i is a counter word
     output logic         [        31:0] rdata_o
 );
@@ -25,7 +26,7 @@ module gpf_regs_counters
   // ADDRESS MAP
   localparam logic [3:0] PageLink = 4'h2;
   localparam logic [3:0] PageEvent = 4'h3;
-  localparam int unsigned PageWords = 32;  // event page words 0x00 to 0x1F
+  localparam int unsigned PageWords = 64;
 
   // Counter index is the word offset within its block
   localparam int unsigned NumLinkCounters = 9;
@@ -75,9 +76,18 @@ module gpf_regs_counters
   localparam int unsigned CntJetUnclustered = 3;
   localparam int unsigned CntJetLostSeeds = 4;
 
+  localparam int unsigned WordTauFirst = 'h1D;  // 0x374
+  localparam int unsigned NumTauCounters = 5;
+  localparam int unsigned CntTauFrames = 0;
+  localparam int unsigned CntTauFramesDropped = 1;
+  localparam int unsigned CntTauTaus = 2;
+  localparam int unsigned CntTauIsolated = 3;
+  localparam int unsigned CntTauLostSeeds = 4;
+
   localparam bit GroupsFit = WordEventFirst + NumEventCounters <= WordHaloFirst
                              && WordHaloFirst + NumHaloCounters <= WordJetFirst
-                             && WordJetFirst + NumJetCounters <= PageWords;
+                             && WordJetFirst + NumJetCounters <= WordTauFirst
+                             && WordTauFirst + NumTauCounters <= PageWords;
 
   logic [3:0] page;
   logic [5:0] word;
@@ -94,6 +104,8 @@ module gpf_regs_counters
   logic [NumHaloCounters-1:0][CounterW-1:0] halo_count;
   logic [NumJetCounters-1:0][CountW-1:0] jet_inc;
   logic [NumJetCounters-1:0][CounterW-1:0] jet_count;
+  logic [NumTauCounters-1:0][CountW-1:0] tau_inc;
+  logic [NumTauCounters-1:0][CounterW-1:0] tau_count;
 
   logic [PageWords-1:0] page_mapped;
   logic [PageWords-1:0][CounterW-1:0] page_count;
@@ -116,7 +128,7 @@ module gpf_regs_counters
   assign entry = paddr_i[5:2];
 
   assign link_counter = (page == PageLink) && (32'(entry) < NumLinkCounters);
-  assign event_counter = (page == PageEvent) && !word[5] && page_mapped[word[4:0]];
+  assign event_counter = (page == PageEvent) && page_mapped[word];
   assign hit_o = link_counter | event_counter;
 
   // LINK COUNTERS
@@ -222,9 +234,29 @@ module gpf_regs_counters
     );
   end
 
+  // TAU COUNTERS
+  assign tau_inc[CntTauFrames] = CountW'(tau_cnt_i.frame_written);
+  assign tau_inc[CntTauFramesDropped] = CountW'(tau_cnt_i.frame_dropped);
+  assign tau_inc[CntTauTaus] = CountW'(tau_cnt_i.taus);
+  assign tau_inc[CntTauIsolated] = CountW'(tau_cnt_i.isolated);
+  assign tau_inc[CntTauLostSeeds] = tau_cnt_i.lost_seeds;
+
+  for (genvar c = 0; c < NumTauCounters; c++) begin : gen_tau
+    gpf_counter #(
+        .Width(CounterW),
+        .IncW (CountW)
+    ) u_counter (
+        .clk_i,
+        .rst_ni,
+        .clear_i,
+        .inc_i  (tau_inc[c]),
+        .count_o(tau_count[c])
+    );
+  end
+
   // EVENT PAGE
-  // The three groups are laid out as one table of the page's first 32 words,
-  // so the read is a single 32-to-1 select on the word address.
+  // The groups are laid out as one table of the page's 64 words, so the read
+  // is a single select on the word address.
   for (genvar w = 0; w < PageWords; w++) begin : gen_page
     if (w >= WordEventFirst && w < WordEventFirst + NumEventCounters) begin : gen_event_word
       assign page_mapped[w] = 1'b1;
@@ -235,6 +267,9 @@ module gpf_regs_counters
     end else if (w >= WordJetFirst && w < WordJetFirst + NumJetCounters) begin : gen_jet_word
       assign page_mapped[w] = 1'b1;
       assign page_count[w]  = jet_count[w-WordJetFirst];
+    end else if (w >= WordTauFirst && w < WordTauFirst + NumTauCounters) begin : gen_tau_word
+      assign page_mapped[w] = 1'b1;
+      assign page_count[w]  = tau_count[w-WordTauFirst];
     end else begin : gen_hole
       assign page_mapped[w] = 1'b0;
       assign page_count[w]  = '0;
@@ -245,7 +280,7 @@ module gpf_regs_counters
   always_comb begin
     rdata_o = '0;
     if (link_counter) rdata_o = link_count[block][entry];
-    else if (event_counter) rdata_o = page_count[word[4:0]];
+    else if (event_counter) rdata_o = page_count[word];
   end
 
   // ASSERTIONS

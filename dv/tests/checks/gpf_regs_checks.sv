@@ -16,6 +16,7 @@ module gpf_regs_checks
     input cfg_t             cfg_o,
     input halo_cfg_t        halo_cfg_o,
     input jet_cfg_t         jet_cfg_o,
+    input tau_cfg_t         tau_cfg_o,
     input logic             commit_pending_o,
     input logic             commit_take_i,
     input logic             commit_now_o,
@@ -37,13 +38,16 @@ module gpf_regs_checks
     cfg_t      main;
     halo_cfg_t halo;
     jet_cfg_t  jet;
+    tau_cfg_t  tau;
   } settings_t;
 
-  localparam settings_t SettingsDefault = {cfg_default(), halo_cfg_default(), jet_cfg_default()};
+  localparam settings_t SettingsDefault = {
+    cfg_default(), halo_cfg_default(), jet_cfg_default(), tau_cfg_default()
+  };
 
   settings_t shadow;
 
-  assign shadow = {cfg_o, halo_cfg_o, jet_cfg_o};
+  assign shadow = {cfg_o, halo_cfg_o, jet_cfg_o, tau_cfg_o};
 
   logic unused_bits;
 
@@ -83,7 +87,7 @@ module gpf_regs_checks
   end
 
   // ACCESSES AGAINST THE COMMIT
-  // Guarded words are the S registers of the map (0x040 to 0x0D0 and the
+  // Guarded words are the S registers of the map (0x040 to 0x0DC and the
   // resolution tables at 0x100 to 0x17C) and COMMIT.
   logic guarded_write;
   logic status_read;
@@ -91,7 +95,7 @@ module gpf_regs_checks
   logic pending_q;
 
   assign guarded_write = psel_i && penable_i && pready_o && pwrite_i &&
-                         paddr_i[11:2] inside {CommitWord, [10'h010 : 10'h034], [10'h040 : 10'h05F]};
+                         paddr_i[11:2] inside {CommitWord, [10'h010 : 10'h037], [10'h040 : 10'h05F]};
   assign status_read = psel_i && penable_i && pready_o && !pwrite_i && paddr_i[11:2] == StatusWord;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -32,7 +32,9 @@ module tb_regs
     input  halo_rx_cnt_t [NumSides-1:0] halo_rx_cnt_i,
     input  halo_cnt_t                   halo_cnt_i,
     output jet_cfg_t                    jet_cfg_o,
-    input  jet_cnt_t                    jet_cnt_i
+    input  jet_cnt_t                    jet_cnt_i,
+    output tau_cfg_t                    tau_cfg_o,
+    input  tau_cnt_t                    tau_cnt_i
 );
 
   // With random initial state the first evaluation can show a clock edge
@@ -75,7 +77,9 @@ module tb_regs
       .halo_rx_cnt_i,
       .halo_cnt_i,
       .jet_cfg_o,
-      .jet_cnt_i
+      .jet_cnt_i,
+      .tau_cfg_o,
+      .tau_cnt_i
   );
 
 endmodule

@@ -99,12 +99,19 @@ JET_COUNTERS = [
     "JET_UNCLUSTERED",
     "JET_LOST_SEEDS",
 ]
+TAU_COUNTERS = [
+    "TAU_FRAMES",
+    "TAU_FRAMES_DROPPED",
+    "TAU_TAUS",
+    "TAU_ISOLATED",
+    "TAU_LOST_SEEDS",
+]
 
 
 def build_register_map():
     regs = [
         Register(0x000, "ID", "RO", (Field("id", 0, 32, 0x47504643),)),
-        Register(0x004, "VERSION", "RO", (Field("version", 0, 32, 0x00010300),)),
+        Register(0x004, "VERSION", "RO", (Field("version", 0, 32, 0x00010400),)),
         Register(0x008, "CTRL", "RW", (Field("cnt_clear", 0, 1, 0),)),
         Register(0x00C, "COMMIT", "RW", (Field("commit", 0, 1, 0),)),
         Register(
@@ -157,6 +164,11 @@ def build_register_map():
     regs.append(
         Register(0x0D0, "JET_HT", "S", (Field("ht_threshold", 0, 16, 120), Field("ht_eta", 16, 11, 550)))
     )
+    regs.append(Register(0x0D4, "TAU_SEED", "S", (Field("seed_threshold", 0, 14, 20),)))
+    regs.append(
+        Register(0x0D8, "TAU_CONE", "S", (Field("signal_dr2", 0, 16, 525), Field("iso_dr2", 16, 16, 8404)))
+    )
+    regs.append(Register(0x0DC, "TAU_ISO", "S", (Field("rel_iso", 0, 8, 64),)))
     for i in range(16):
         regs.append(Register(0x100 + 4 * i, f"HAD_RES[{i}]", "S", (Field("value", 0, 16, 16 + 8 * i),), ("HAD_RES", i)))
         regs.append(Register(0x140 + 4 * i, f"EM_RES[{i}]", "S", (Field("value", 0, 16, 8 + 4 * i),), ("EM_RES", i)))
@@ -169,6 +181,8 @@ def build_register_map():
         regs.append(Register(0x340 + 4 * k, name, "RO", (Field("count", 0, 32, 0),)))
     for k, name in enumerate(JET_COUNTERS):
         regs.append(Register(0x360 + 4 * k, name, "RO", (Field("count", 0, 32, 0),)))
+    for k, name in enumerate(TAU_COUNTERS):
+        regs.append(Register(0x374 + 4 * k, name, "RO", (Field("count", 0, 32, 0),)))
     return regs
 
 
@@ -177,7 +191,9 @@ REG = {r.name: r for r in REGISTERS}
 REG_AT = {r.offset: r for r in REGISTERS}
 SHADOW_REGS = [r for r in REGISTERS if r.access == "S"]
 COUNTER_REGS = [
-    r for r in REGISTERS if r.name in EVENT_COUNTERS + HALO_COUNTERS + JET_COUNTERS or r.name.startswith("LINK")
+    r
+    for r in REGISTERS
+    if r.name in EVENT_COUNTERS + HALO_COUNTERS + JET_COUNTERS + TAU_COUNTERS or r.name.startswith("LINK")
 ]
 UNMAPPED = [a for a in range(0, 0x1000, 4) if a not in REG_AT]
 
@@ -247,6 +263,14 @@ JET_CFG_LAYOUT = [
     ("JET_CONE", "cone_dr2"),
     ("JET_HT", "ht_threshold"),
     ("JET_HT", "ht_eta"),
+]
+
+# tau_cfg_o fields in declaration order of tau_cfg_t, most significant first
+TAU_CFG_LAYOUT = [
+    ("TAU_SEED", "seed_threshold"),
+    ("TAU_CONE", "signal_dr2"),
+    ("TAU_CONE", "iso_dr2"),
+    ("TAU_ISO", "rel_iso"),
 ]
 
 
@@ -375,6 +399,35 @@ def random_jet(rng, density):
     return pack_jet(**{outcome: 1}, **fields)
 
 
+# tau_cnt_t, most significant first, and the counter each field feeds
+TAU_CNT_LAYOUT = [("frame_written", 1), ("frame_dropped", 1), ("taus", 4), ("isolated", 4), ("lost_seeds", 7)]
+TAU_SOURCE = {
+    "TAU_FRAMES": "frame_written",
+    "TAU_FRAMES_DROPPED": "frame_dropped",
+    "TAU_TAUS": "taus",
+    "TAU_ISOLATED": "isolated",
+    "TAU_LOST_SEEDS": "lost_seeds",
+}
+
+
+def pack_tau(**fields):
+    return pack_fields(TAU_CNT_LAYOUT, **fields)
+
+
+def tau_amounts(tau_bits):
+    tau = unpack_fields(tau_bits, TAU_CNT_LAYOUT)
+    return {REG[name].offset: tau[source] for name, source in TAU_SOURCE.items()}
+
+
+def random_tau(rng, density):
+    """A tau decision, written or dropped, with counts up to their port widths."""
+    if rng.random() >= density:
+        return 0
+    outcome = rng.choice(["frame_written", "frame_dropped"])
+    fields = {name: rng.randrange(1 << width) for name, width in TAU_CNT_LAYOUT[2:]}
+    return pack_tau(**{outcome: 1}, **fields)
+
+
 def halo_amounts(halo_rx_bits, halo_bits):
     """Increments of the halo counters, by the rules of the register map."""
     halo = unpack_fields(halo_bits, HALO_LAYOUT)
@@ -399,7 +452,9 @@ def random_halo(rng, density):
     return rx, pack_fields(HALO_LAYOUT, **fields)
 
 
-def unpack_increments(rx_bits, region_bits, event_bits, pup_event_bits, halo_rx_bits=0, halo_bits=0, jet_bits=0):
+def unpack_increments(
+    rx_bits, region_bits, event_bits, pup_event_bits, halo_rx_bits=0, halo_bits=0, jet_bits=0, tau_bits=0
+):
     """Return the increment of every counter offset for one cycle."""
     amounts = {}
     for n in range(NUM_LINKS):
@@ -417,6 +472,7 @@ def unpack_increments(rx_bits, region_bits, event_bits, pup_event_bits, halo_rx_
     amounts[REG["APB_ERRORS"].offset] = 0
     amounts.update(halo_amounts(halo_rx_bits, halo_bits))
     amounts.update(jet_amounts(jet_bits))
+    amounts.update(tau_amounts(tau_bits))
     return amounts
 
 
@@ -491,9 +547,12 @@ class RegisterModel:
     def jet_cfg_bits(self):
         return settings_bits(JET_CFG_LAYOUT, self.shadow)
 
+    def tau_cfg_bits(self):
+        return settings_bits(TAU_CFG_LAYOUT, self.shadow)
+
     def step(self, s, stats):
         """Advance over the rising edge that ends the sampled cycle s."""
-        amounts = unpack_increments(s.rx, s.region, s.event, s.pup_event, s.halo_rx, s.halo, s.jet)
+        amounts = unpack_increments(s.rx, s.region, s.event, s.pup_event, s.halo_rx, s.halo, s.jet, s.tau)
         clear = False
         commit = False
         if s.psel and s.penable and self.ready:
@@ -537,6 +596,7 @@ class RegisterModel:
             pup = any(amounts[REG[name].offset] for name in PUP_EVENT_SOURCE)
             stats["clear_meets_both_lanes"] += int(main and pup)
             stats["clear_meets_jet"] += int(any(amounts[REG[name].offset] for name in JET_COUNTERS))
+            stats["clear_meets_tau"] += int(any(amounts[REG[name].offset] for name in TAU_COUNTERS))
         stats["saturated"] += sum(1 for c in self.counters.values() if c == COUNTER_MAX)
         self.ready = True
 
@@ -568,6 +628,7 @@ class Sample:
     halo_rx: int
     halo: int
     jet: int
+    tau: int
 
 
 class Scoreboard:
@@ -581,6 +642,7 @@ class Scoreboard:
         self.default_pup_cfg = RegisterModel().pup_cfg_bits()
         self.default_halo_cfg = RegisterModel().halo_cfg_bits()
         self.default_jet_cfg = RegisterModel().jet_cfg_bits()
+        self.default_tau_cfg = RegisterModel().tau_cfg_bits()
         assert len(dut.halo_cfg_o) == len(HALO_CFG_LAYOUT), "halo_cfg_t width"
         assert len(dut.halo_cnt_i) == sum(width for _, width in HALO_LAYOUT), "halo_cnt_t width"
         assert len(dut.halo_rx_cnt_i) == 2 * HALO_RX_WIDTH, "halo_rx_cnt_t width"
@@ -589,6 +651,8 @@ class Scoreboard:
         assert len(dut.pup_event_cnt_i) == sum(width for _, width in EVENT_LAYOUT), "event_cnt_t width"
         assert len(dut.jet_cfg_o) == sum(field_of(r, f).width for r, f in JET_CFG_LAYOUT), "jet_cfg_t width"
         assert len(dut.jet_cnt_i) == sum(width for _, width in JET_CNT_LAYOUT), "jet_cnt_t width"
+        assert len(dut.tau_cfg_o) == sum(field_of(r, f).width for r, f in TAU_CFG_LAYOUT), "tau_cfg_t width"
+        assert len(dut.tau_cnt_i) == sum(width for _, width in TAU_CNT_LAYOUT), "tau_cnt_t width"
 
     def sample(self):
         d = self.dut
@@ -612,6 +676,7 @@ class Scoreboard:
             halo_rx=value_of(d.halo_rx_cnt_i),
             halo=value_of(d.halo_cnt_i),
             jet=value_of(d.jet_cnt_i),
+            tau=value_of(d.tau_cnt_i),
         )
 
     def expect(self, what, actual, expected):
@@ -633,6 +698,7 @@ class Scoreboard:
                 self.expect("pup_cfg_o in reset", value_of(d.pup_cfg_o), self.default_pup_cfg)
                 self.expect("halo_cfg_o in reset", value_of(d.halo_cfg_o), self.default_halo_cfg)
                 self.expect("jet_cfg_o in reset", value_of(d.jet_cfg_o), self.default_jet_cfg)
+                self.expect("tau_cfg_o in reset", value_of(d.tau_cfg_o), self.default_tau_cfg)
                 continue
 
             self.expect("pready_o", value_of(d.pready_o), int(m.ready))
@@ -642,6 +708,7 @@ class Scoreboard:
             self.expect("pup_cfg_o", value_of(d.pup_cfg_o), m.pup_cfg_bits())
             self.expect("halo_cfg_o", value_of(d.halo_cfg_o), m.halo_cfg_bits())
             self.expect("jet_cfg_o", value_of(d.jet_cfg_o), m.jet_cfg_bits())
+            self.expect("tau_cfg_o", value_of(d.tau_cfg_o), m.tau_cfg_bits())
             self.stats["commit_now"] += int(m.commit_now)
 
             s = self.sample()
@@ -675,6 +742,7 @@ class Bench:
         self.rng = random.Random(0x6F1)
         self.halo_rng = random.Random(0x4A1)  # apart, so the other draws keep their sequence
         self.jet_rng = random.Random(0x1E7)
+        self.tau_rng = random.Random(0x7A0)
         dut.rst_ni.value = 0
         for name in (
             "commit_take_i",
@@ -690,6 +758,7 @@ class Bench:
             "halo_rx_cnt_i",
             "halo_cnt_i",
             "jet_cnt_i",
+            "tau_cnt_i",
         ):
             getattr(dut, name).value = 0
         bus = ApbBus(
@@ -804,6 +873,7 @@ async def drive_increments(bench, density, stop):
         dut.pup_event_cnt_i.value = pup_event
         dut.halo_rx_cnt_i.value, dut.halo_cnt_i.value = random_halo(bench.halo_rng, density)
         dut.jet_cnt_i.value = random_jet(bench.jet_rng, density)
+        dut.tau_cnt_i.value = random_tau(bench.tau_rng, density)
         if bench.rng.random() < 0.05:
             dut.locked_i.value = bench.rng.getrandbits(1)
             dut.expected_bx_i.value = bench.rng.randrange(3564)
@@ -814,6 +884,7 @@ async def drive_increments(bench, density, stop):
     dut.halo_rx_cnt_i.value = 0
     dut.halo_cnt_i.value = 0
     dut.jet_cnt_i.value = 0
+    dut.tau_cnt_i.value = 0
 
 
 async def saturate(bench, names, counters, margin, reads, address):
@@ -845,7 +916,7 @@ async def reset_values(dut):
         value = await bench.read(reg.offset)
         assert value == reg.reset, f"{reg.name} reset value 0x{value:08x}, expected 0x{reg.reset:08x}"
     assert await bench.read("ID") == 0x47504643
-    assert await bench.read("VERSION") == 0x00010300
+    assert await bench.read("VERSION") == 0x00010400
     await bench.finish(reads=len(REGISTERS) + 2)
 
 
@@ -1038,7 +1109,9 @@ async def counters(dut):
     for reg in COUNTER_REGS:
         value = await bench.read(reg.offset)
         assert value == bench.model.counters[reg.offset], reg.name
-    await bench.finish(clears=50, clear_collisions=500, clear_meets_both_lanes=20, clear_meets_jet=10, reads=1_500)
+    await bench.finish(
+        clears=50, clear_collisions=500, clear_meets_both_lanes=20, clear_meets_jet=10, clear_meets_tau=10, reads=1_500
+    )
 
 
 @cocotb.test()
@@ -1101,7 +1174,7 @@ async def pup_settings_commit(dut):
     await bench.finish(commit_now=1, errors=errors)
 
 
-async def ctrl_clear_with(bench, event, pup_event, jet=0):
+async def ctrl_clear_with(bench, event, pup_event, jet=0, tau=0):
     """CTRL.CNT_CLEAR written by hand, with the framers reporting in its access phase."""
     dut = bench.dut
     await RisingEdge(dut.clk_i)
@@ -1116,6 +1189,7 @@ async def ctrl_clear_with(bench, event, pup_event, jet=0):
     dut.event_cnt_i.value = event
     dut.pup_event_cnt_i.value = pup_event
     dut.jet_cnt_i.value = jet
+    dut.tau_cnt_i.value = tau
     await RisingEdge(dut.clk_i)
     dut.psel_i.value = 0
     dut.penable_i.value = 0
@@ -1123,6 +1197,7 @@ async def ctrl_clear_with(bench, event, pup_event, jet=0):
     dut.event_cnt_i.value = 0
     dut.pup_event_cnt_i.value = 0
     dut.jet_cnt_i.value = 0
+    dut.tau_cnt_i.value = 0
 
 
 @cocotb.test()
@@ -1389,6 +1464,176 @@ async def jet_counters(dut):
     await bench.finish(saturated_increments=100, clears=3, clear_meets_jet=3)
 
 
+def tau_cfg(seed_threshold, signal_dr2, iso_dr2, rel_iso):
+    """tau_cfg_o as the fields of tau_cfg_t place them."""
+    return seed_threshold << 40 | signal_dr2 << 24 | iso_dr2 << 8 | rel_iso
+
+
+@cocotb.test()
+async def tau_settings(dut):
+    """TAU_SEED, TAU_CONE and TAU_ISO: reset values, strobes, refusal while busy and the commit."""
+    bench = Bench(dut, 4_000)
+    await bench.start()
+    clk = dut.clk_i
+    errors = 0
+
+    # Reset values of the register map, on the bus and on tau_cfg_o
+    assert await bench.read("TAU_SEED") == 20
+    assert await bench.read("TAU_CONE") == 8404 << 16 | 525
+    assert await bench.read("TAU_ISO") == 64
+    assert value_of(dut.tau_cfg_o) == tau_cfg(20, 525, 8404, 64), "tau_cfg_o after reset"
+
+    # Bits not listed read zero
+    await bench.write("TAU_SEED", 0xFFFF_FFFF)
+    assert await bench.read("TAU_SEED") == 0x0000_3FFF
+    await bench.write("TAU_CONE", 0xFFFF_FFFF)
+    assert await bench.read("TAU_CONE") == 0xFFFF_FFFF
+    await bench.write("TAU_ISO", 0xFFFF_FFFF)
+    assert await bench.read("TAU_ISO") == 0x0000_00FF
+
+    # Byte strobes, one byte at a time
+    await bench.write("TAU_CONE", 0x0000_0000)
+    await bench.write("TAU_CONE", 0x1234_5678, strobe=0x1)
+    assert await bench.read("TAU_CONE") == 0x0000_0078
+    await bench.write("TAU_CONE", 0x1234_5678, strobe=0x4)
+    assert await bench.read("TAU_CONE") == 0x0034_0078
+    await bench.write("TAU_CONE", 0xFFFF_FFFF, strobe=0x8)
+    assert await bench.read("TAU_CONE") == 0xFF34_0078
+    await bench.write("TAU_CONE", 0xABCD_EF01, strobe=0x2)
+    assert await bench.read("TAU_CONE") == 0xFF34_EF78
+    await bench.write("TAU_SEED", 0xABCD_9876, strobe=0x2)
+    assert await bench.read("TAU_SEED") == 0x0000_18FF
+    await bench.write("TAU_ISO", 0x0000_0000, strobe=0xE)
+    assert await bench.read("TAU_ISO") == 0x0000_00FF
+    await bench.write("TAU_ISO", 0xFFFF_FF12, strobe=0x1)
+    assert await bench.read("TAU_ISO") == 0x0000_0012
+
+    # New settings, then a commit with an event in flight
+    await bench.write("TAU_SEED", 35)
+    await bench.write("TAU_CONE", 6000 << 16 | 300)
+    await bench.write("TAU_ISO", 32)
+    committed = tau_cfg(35, 300, 6000, 32)
+    await bench.pulse(evt_start_i=1)
+    await bench.write("COMMIT", 1)
+
+    # Refused while busy, counted, and the shadow keeps the committed content
+    for name in ("TAU_SEED", "TAU_CONE", "TAU_ISO"):
+        await bench.write(name, 0x0000_0001, error=True)
+        errors += 1
+    assert await bench.read("TAU_SEED") == 35
+    assert await bench.read("TAU_CONE") == 6000 << 16 | 300
+    assert await bench.read("TAU_ISO") == 32
+    await bench.take_token(tau_cfg_o=committed)
+    await bench.pulse(frame_done_i=1)
+    await bench.write("TAU_CONE", 0x0000_0001, strobe=0x1, error=True)
+    errors += 1
+    assert value_of(dut.tau_cfg_o) == committed, "tau_cfg_o after an earlier frame"
+
+    # A write in the first cycle COMMIT_BUSY reads 0, with its setup phase in
+    # the cycle of the token's frame decision, is accepted but opens no commit
+    await RisingEdge(clk)
+    dut.frame_done_i.value = 1
+    dut.frame_commit_i.value = 1
+    dut.psel_i.value = 1
+    dut.penable_i.value = 0
+    dut.pwrite_i.value = 1
+    dut.paddr_i.value = REG["TAU_ISO"].offset
+    dut.pwdata_i.value = 100
+    dut.pstrb_i.value = 0xF
+    await RisingEdge(clk)
+    dut.frame_done_i.value = 0
+    dut.frame_commit_i.value = 0
+    dut.penable_i.value = 1
+    await FallingEdge(clk)
+    await ReadOnly()
+    assert value_of(dut.pslverr_o) == 0, "TAU_ISO write in the first cycle with COMMIT_BUSY at 0"
+    assert value_of(dut.tau_cfg_o) == committed, "tau_cfg_o in the access phase"
+    await RisingEdge(clk)
+    dut.psel_i.value = 0
+    dut.penable_i.value = 0
+    dut.pwrite_i.value = 0
+    await bench.idle(8)
+    assert value_of(dut.tau_cfg_o) == tau_cfg(35, 300, 6000, 100), "tau_cfg_o after the accepted write"
+    assert await bench.read("STATUS") == 0
+    assert bench.scoreboard.stats["commit_now"] == 0, "a shadow write alone applied a commit"
+
+    # The next commit hands the written content over
+    await bench.write("TAU_SEED", 12)
+    await bench.commit_now()
+    assert value_of(dut.tau_cfg_o) == tau_cfg(12, 300, 6000, 100), "tau_cfg_o at commit_now_o"
+    assert await bench.read("APB_ERRORS") == errors
+    await bench.finish(commit_now=1, errors=errors)
+
+
+@cocotb.test()
+async def tau_counters(dut):
+    """Each tau counter's increment, a clear in the cycle of a decision, then saturation."""
+    bench = Bench(dut, 8_000)
+    await bench.start()
+    rng = bench.rng
+
+    # Three written frames and two dropped ones, the dropped ones at the largest port values
+    for _ in range(3):
+        await bench.pulse(tau_cnt_i=pack_tau(frame_written=1, taus=8, isolated=5, lost_seeds=38))
+    for _ in range(2):
+        await bench.pulse(tau_cnt_i=pack_tau(frame_dropped=1, taus=15, isolated=15, lost_seeds=127))
+    assert await bench.read("TAU_FRAMES") == 3
+    assert await bench.read("TAU_FRAMES_DROPPED") == 2
+    assert await bench.read("TAU_TAUS") == 3 * 8 + 2 * 15
+    assert await bench.read("TAU_ISOLATED") == 3 * 5 + 2 * 15
+    assert await bench.read("TAU_LOST_SEEDS") == 3 * 38 + 2 * 127
+
+    # No other counter moves with the tau lane
+    for reg in COUNTER_REGS:
+        if reg.name not in TAU_COUNTERS:
+            assert await bench.read(reg.offset) == 0, reg.name
+
+    # A clear in the cycle of a decision keeps that decision's increments
+    await ctrl_clear_with(bench, 0, 0, 0, pack_tau(frame_dropped=1, taus=6, isolated=2, lost_seeds=3))
+    assert await bench.read("TAU_FRAMES") == 0
+    assert await bench.read("TAU_FRAMES_DROPPED") == 1
+    assert await bench.read("TAU_TAUS") == 6
+    assert await bench.read("TAU_ISOLATED") == 2
+    assert await bench.read("TAU_LOST_SEEDS") == 3
+
+    # Every lane decides in the clear cycle
+    await ctrl_clear_with(
+        bench,
+        pack_event(frame_written=1, emitted=12),
+        pack_event(frame_dropped=1, suppressed=3),
+        pack_jet(frame_written=1, jets=4, unclustered=1),
+        pack_tau(frame_written=1, taus=1, isolated=1),
+    )
+    assert await bench.read("FRAMES") == 1
+    assert await bench.read("CAND_EMITTED") == 12
+    assert await bench.read("PUP_FRAMES_DROPPED") == 1
+    assert await bench.read("JET_FRAMES") == 1
+    assert await bench.read("JET_JETS") == 4
+    assert await bench.read("TAU_FRAMES") == 1
+    assert await bench.read("TAU_FRAMES_DROPPED") == 0
+    assert await bench.read("TAU_TAUS") == 1
+    assert await bench.read("TAU_ISOLATED") == 1
+    assert await bench.read("TAU_LOST_SEEDS") == 0
+
+    # Saturation
+    await saturate(
+        bench,
+        TAU_COUNTERS,
+        dut.u_regs.u_counters.gen_tau,
+        lambda name: rng.randrange(1, 100),
+        300,
+        lambda: rng.choice(TAU_COUNTERS),
+    )
+
+    # A clear from saturation keeps only its own cycle's increment
+    await ctrl_clear_with(bench, 0, 0, 0, pack_tau(frame_dropped=1, lost_seeds=9))
+    assert await bench.read("TAU_FRAMES_DROPPED") == 1
+    assert await bench.read("TAU_LOST_SEEDS") == 9
+    assert await bench.read("TAU_TAUS") == 0
+    assert await bench.read("TAU_FRAMES") == 0
+    await bench.finish(saturated_increments=100, clears=3, clear_meets_tau=3)
+
+
 @cocotb.test()
 async def first_cycle_after_reset(dut):
     bench = Bench(dut, 2_000)
@@ -1532,6 +1777,8 @@ REGS_TESTS = [
     "halo_counters",
     "jet_settings",
     "jet_counters",
+    "tau_settings",
+    "tau_counters",
     "clear_meets_both_lanes",
     "event_counters_saturate",
     "first_cycle_after_reset",
@@ -1586,7 +1833,7 @@ def header_checks():
     for n in range(NUM_LINKS):
         for name in LINK_COUNTERS:
             checks.append((f"GPF_REG_LINK({n}, GPF_LINK_{name})", REG[f"LINK{n}_{name}"].offset))
-    for name in EVENT_COUNTERS + HALO_COUNTERS + JET_COUNTERS:
+    for name in EVENT_COUNTERS + HALO_COUNTERS + JET_COUNTERS + TAU_COUNTERS:
         checks.append((f"GPF_REG_{name}", REG[name].offset))
     checks.append(("GPF_COUNTER_MAX", COUNTER_MAX))
     return checks
