@@ -391,10 +391,16 @@ gpf_regs
    * - ``jet_cnt_i``
      - ``jet_cnt_t``
      - Frame counts of the jet framer
+   * - ``tau_cfg_o``
+     - ``tau_cfg_t``
+     - Shadow of ``TAU_SEED``, ``TAU_CONE`` and ``TAU_ISO``
+   * - ``tau_cnt_i``
+     - ``tau_cnt_t``
+     - Frame counts of the tau framer
 
 The address decode works on pages (``paddr_i[11:8]``) and words
 (``paddr_i[7:2]``). The shadow words of page 0 are contiguous from 0x040 to
-0x0D0, so a word is a shadow word by its range alone. Same-shape words share
+0x0DC, so a word is a shadow word by its range alone. Same-shape words share
 one branch: the ``THR_*`` and ``PUP_THR_*`` words index ``pt_threshold`` by
 their offset from the first word of the group, in the order of
 ``pt_class_e``, and the PUPPI band and resolution tables index by the low
@@ -420,16 +426,16 @@ decide in the same cycle, so a dropped PUPPI frame leaves ``COMMIT_BUSY`` as it
 is.
 
 The counters sit in ``gpf_regs_counters`` (``u_counters``), so that neither
-module passes about 600 lines. It holds the link, event, halo and jet counter
+module passes about 600 lines. It holds the link, event, halo, jet and tau counter
 banks with their own decode, reports whether an address is a counter word
 (``hit_o``) and returns its value. ``gpf_regs`` keeps the APB response, the
 decode of the control and resolution pages, the shadows and the commit token.
 It marks a counter word as mapped and read-only by ``hit_o``, feeds the
 refused accesses back as the ``APB_ERRORS`` increment and passes the clear of
-``CTRL.CNT_CLEAR`` to every bank. On the event page the event, halo and jet
-counters form one table of 32 words, so a counter read is one 32-to-1 select.
-The jet counters take 7-bit increments at the jet framer's decision, long
-after the event has left the events in flight.
+``CTRL.CNT_CLEAR`` to every bank. On the event page the event, halo, jet and
+tau counters form one table of the page's 64 words, so a counter read is one
+64-to-1 select. The jet and tau counters take their increments at their own
+framer's decision, long after the event has left the events in flight.
 
 gpf_pf_arbiter
 ~~~~~~~~~~~~~~
