@@ -160,7 +160,7 @@ module gpf_jet_chain_formal
     assign jet_count[j]      = u_chain.g_pe[j].u_pe.count_q;
     assign jet_saturated[j]  = u_chain.g_pe[j].u_pe.saturated_q;
     assign dr2[j]            = u_chain.g_pe[j].u_pe.dr2;
-    assign square_far[j]     = u_chain.g_pe[j].u_pe.square_far_q;
+    assign square_far[j]     = u_chain.g_pe[j].u_pe.far;
     assign square_compare[j] = u_chain.g_pe[j].u_pe.square_compare_q;
     assign square_eta[j]     = u_chain.g_pe[j].u_pe.square_eta_q;
     assign square_phi[j]     = u_chain.g_pe[j].u_pe.square_phi_q;
@@ -473,9 +473,9 @@ module gpf_jet_chain_formal
     assign diff_compare[j] = u_chain.g_pe[j].u_pe.diff_compare_q;
     assign diff_eta[j]     = u_chain.g_pe[j].u_pe.diff_eta_q;
     assign diff_phi[j]     = u_chain.g_pe[j].u_pe.diff_phi_q;
-    assign diff_far[j]     = u_chain.g_pe[j].u_pe.diff_far_q;
-    assign diff_eta_mag[j] = u_chain.g_pe[j].u_pe.diff_eta_mag_q;
-    assign diff_phi_mag[j] = u_chain.g_pe[j].u_pe.diff_phi_mag_q;
+    assign diff_far[j]     = u_chain.g_pe[j].u_pe.u_cone.diff_far_q;
+    assign diff_eta_mag[j] = u_chain.g_pe[j].u_pe.u_cone.diff_eta_mag_q;
+    assign diff_phi_mag[j] = u_chain.g_pe[j].u_pe.u_cone.diff_phi_mag_q;
   end
 
   always_comb begin

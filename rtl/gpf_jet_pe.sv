@@ -28,17 +28,8 @@ module gpf_jet_pe
     output jet_t                     jet_o
 );
 
-  localparam int unsigned EtaDiffW = EtaW + 1;
-  localparam int unsigned PhiDiffW = PhiW + 1;
-  localparam int unsigned NearW = JetDiffW - 2;  // magnitude bits below the clamp
-  localparam int unsigned SquareW = 2 * NearW;
-  localparam int unsigned NearDr2W = SquareW + 1;
   localparam int unsigned PtSumW = JetPtW + 1;
   localparam logic [JetPtW-1:0] PtMax = '1;
-
-  `GPF_ASSERT_INIT(ClampIsPowerOfTwo, JetDiffClamp == 2 ** NearW)
-  `GPF_ASSERT_INIT(ClampAboveCone, JetDiffClamp * JetDiffClamp >= 2 ** Dr2W)
-  `GPF_ASSERT_INIT(NearFitsDr2, NearDr2W <= JetDr2W)
 
   // SETTINGS
   // Each element keeps the settings of the event in its stages and hands
@@ -71,29 +62,6 @@ module gpf_jet_pe
 
   assign seeding = cand_active_i & cand_valid_i & !seeded_q & cand_pt_i >= seed_threshold;
 
-  // A difference of 256 or more clamps to a square of 65536, above every
-  // cone_dr2, so such a pair is far and the others are squared from 8-bit
-  // magnitudes. The take is the same as with the clamped dR2.
-  logic signed [EtaDiffW-1:0] eta_diff;
-  logic signed [PhiDiffW-1:0] phi_diff;
-  logic signed [PhiDiffW-1:0] phi_wrapped;
-  logic [EtaDiffW-1:0] eta_mag;
-  logic [PhiDiffW-1:0] phi_mag;
-  logic far;
-
-  assign eta_diff = EtaDiffW'(cand_eta_i) - EtaDiffW'(seed_eta_q);
-  assign phi_diff = PhiDiffW'(cand_phi_i) - PhiDiffW'(seed_phi_q);
-
-  always_comb begin
-    phi_wrapped = phi_diff;
-    if (phi_diff >= PhiDiffW'(PhiHalfTurn)) phi_wrapped = phi_diff - PhiDiffW'(PhiTurn);
-    else if (phi_diff < -PhiDiffW'(PhiHalfTurn)) phi_wrapped = phi_diff + PhiDiffW'(PhiTurn);
-  end
-
-  assign eta_mag = eta_diff < 0 ? EtaDiffW'(-eta_diff) : EtaDiffW'(eta_diff);
-  assign phi_mag = phi_wrapped < 0 ? PhiDiffW'(-phi_wrapped) : PhiDiffW'(phi_wrapped);
-  assign far = eta_mag[EtaDiffW-1:NearW] != '0 || phi_mag[PhiDiffW-1:NearW] != '0;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seeded_q   <= 1'b0;
@@ -108,6 +76,22 @@ module gpf_jet_pe
     end
   end
 
+  // CONE TEST
+  // The distance to the seed takes the three stages beside the slot, and far
+  // and dr2 belong to the slot in the cone stage.
+  logic far;
+  logic [ConeDr2W-1:0] dr2;
+
+  gpf_cone_test u_cone (
+      .clk_i     (clk_i),
+      .eta_i     (cand_eta_i),
+      .phi_i     (cand_phi_i),
+      .seed_eta_i(seed_eta_q),
+      .seed_phi_i(seed_phi_q),
+      .far_o     (far),
+      .dr2_o     (dr2)
+  );
+
   logic diff_active_q;
   logic diff_first_q;
   logic diff_last_q;
@@ -116,9 +100,6 @@ module gpf_jet_pe
   logic [OutPtW-1:0] diff_pt_q;
   logic signed [EtaW-1:0] diff_eta_q;
   logic signed [PhiW-1:0] diff_phi_q;
-  logic diff_far_q;
-  logic [NearW-1:0] diff_eta_mag_q;
-  logic [NearW-1:0] diff_phi_mag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,28 +118,12 @@ module gpf_jet_pe
   end
 
   always_ff @(posedge clk_i) begin
-    diff_pt_q      <= cand_pt_i;
-    diff_eta_q     <= cand_eta_i;
-    diff_phi_q     <= cand_phi_i;
-    diff_far_q     <= far;
-    diff_eta_mag_q <= eta_mag[NearW-1:0];
-    diff_phi_mag_q <= phi_mag[NearW-1:0];
+    diff_pt_q  <= cand_pt_i;
+    diff_eta_q <= cand_eta_i;
+    diff_phi_q <= cand_phi_i;
   end
 
   // SQUARE STAGE
-  // A square takes half of a multiplier's partial products.
-  function automatic logic [SquareW-1:0] square(logic [NearW-1:0] value);
-    logic [SquareW-1:0] sum;
-    sum = '0;
-    for (int i = 0; i < NearW; i++) begin
-      sum = sum + (SquareW'(value[i]) << (2 * i));
-      for (int k = i + 1; k < NearW; k++) begin
-        sum = sum + (SquareW'(value[i] & value[k]) << (i + k + 1));
-      end
-    end
-    return sum;
-  endfunction
-
   logic square_active_q;
   logic square_first_q;
   logic square_last_q;
@@ -167,9 +132,6 @@ module gpf_jet_pe
   logic [OutPtW-1:0] square_pt_q;
   logic signed [EtaW-1:0] square_eta_q;
   logic signed [PhiW-1:0] square_phi_q;
-  logic square_far_q;
-  logic [SquareW-1:0] square_eta_sq_q;
-  logic [SquareW-1:0] square_phi_sq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -188,20 +150,15 @@ module gpf_jet_pe
   end
 
   always_ff @(posedge clk_i) begin
-    square_pt_q     <= diff_pt_q;
-    square_eta_q    <= diff_eta_q;
-    square_phi_q    <= diff_phi_q;
-    square_far_q    <= diff_far_q;
-    square_eta_sq_q <= square(diff_eta_mag_q);
-    square_phi_sq_q <= square(diff_phi_mag_q);
+    square_pt_q  <= diff_pt_q;
+    square_eta_q <= diff_eta_q;
+    square_phi_q <= diff_phi_q;
   end
 
   // CONE STAGE
-  logic [NearDr2W-1:0] dr2;
   logic take;
 
-  assign dr2  = NearDr2W'(square_eta_sq_q) + NearDr2W'(square_phi_sq_q);
-  assign take = square_compare_q & !square_far_q & dr2 <= NearDr2W'(cone_dr2_o);
+  assign take = square_compare_q & !far & dr2 <= ConeDr2W'(cone_dr2_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -339,6 +339,6 @@ def test_jet_chain():
         toplevel="gpf_jet_chain",
         test_module="test_jet_chain",
         filelist=None,
-        sources=["rtl/gpf_pkg.sv", "rtl/gpf_jet_pe.sv", "rtl/gpf_jet_chain.sv"],
+        sources=["rtl/gpf_pkg.sv", "rtl/gpf_cone_test.sv", "rtl/gpf_jet_pe.sv", "rtl/gpf_jet_chain.sv"],
         build_args=["-j", "2"],
     )
