@@ -34,9 +34,14 @@ rtl/gpf_sorter.sv
 rtl/gpf_cand_store.sv
 rtl/gpf_frame_buffer.sv
 rtl/gpf_framer.sv
+rtl/gpf_cone_test.sv
 rtl/gpf_jet_pe.sv
 rtl/gpf_jet_chain.sv
 rtl/gpf_jet_cordic.sv
 rtl/gpf_jet_sums.sv
 rtl/gpf_jet_framer.sv
+rtl/gpf_tau_seed_pe.sv
+rtl/gpf_tau_seeds.sv
+rtl/gpf_tau_pe.sv
+rtl/gpf_tau_chain.sv
 rtl/gpf_top.sv
