@@ -256,7 +256,7 @@ module gpf_framer_formal #(
       end
 
       // written or dropped whole, and no word beyond those written
-      assert (u_framer.buf_we == frame_write);
+      assert (u_framer.u_out.buf_we == frame_write);
       assert (frame_done == decision_q);
       if (decision_q) assert (cnt.frame_written == write_q && cnt.frame_dropped == !write_q);
       if (accept) assert (words_q != '0);
@@ -264,7 +264,7 @@ module gpf_framer_formal #(
 
       // header flags from the oldest report, and the queue as reported
       if (u_framer.decide) begin
-        assert (u_framer.buf_wdata[HaloMinusBit+:NumSides] == frame_flags_q);
+        assert (u_framer.u_out.buf_wdata[HaloMinusBit+:NumSides] == frame_flags_q);
       end
       assert (u_framer.flag_count_q == flags_count_q);
       assert (flags_count_q <= FlagCountW'(FlagDepth));
@@ -279,12 +279,12 @@ module gpf_framer_formal #(
       for (int i = 0; i < DecisionDelay; i++) begin
         if (history_q[i]) assert (u_framer.decide_delay_q == DelayW'(DecisionDelay - 1 - i));
       end
-      assert (u_framer.seq_q == |history_q[DecisionDelay+:FrameWords-1]);
+      assert (u_framer.u_out.seq_q == |history_q[DecisionDelay+:FrameWords-1]);
       for (int i = 1; i < FrameWords; i++) begin
-        if (history_q[DecisionDelay-1+i]) assert (u_framer.word_q == WordIndexW'(i));
+        if (history_q[DecisionDelay-1+i]) assert (u_framer.u_out.word_q == WordIndexW'(i));
       end
-      if (u_framer.seq_q) assert (u_framer.write_q == write_q);
-      assert (words_q == WordsW'(u_framer.backlog_q));
+      if (u_framer.u_out.seq_q) assert (u_framer.u_out.write_q == write_q);
+      assert (words_q == WordsW'(u_framer.u_out.backlog_q));
       assert (lane_word_q == u_framer.u_out.lane_word_q);
 
       // one frame per cadence with the lane ready

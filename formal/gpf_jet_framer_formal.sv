@@ -3,7 +3,6 @@ module gpf_jet_framer_formal #(
     parameter int unsigned FrameWords = 6,
     parameter int unsigned Cadence = 8,
     parameter bit Backpressure = 1'b0,
-    parameter bit StallInvariants = 1'b0,
     parameter logic [7:0] HeaderTag = gpf_pkg::JetHeaderTag,
     parameter logic [7:0] TrailerTag = gpf_pkg::JetTrailerTag
 ) (
@@ -158,7 +157,7 @@ module gpf_jet_framer_formal #(
       end
 
       // written or dropped whole, and no word beyond those written
-      assert (u_framer.buf_we == frame_write);
+      assert (u_framer.u_out.buf_we == frame_write);
       if (history_q[0]) begin
         assert (cnt.frame_written == write_q && cnt.frame_dropped == !write_q);
       end else begin
@@ -168,7 +167,7 @@ module gpf_jet_framer_formal #(
       assert (words_q <= WordsW'(2 * FrameWords));
 
       // dropped flag of the next frame written
-      if (start) assert (u_framer.buf_wdata[DroppedBit] == dropped_q);
+      if (start) assert (u_framer.u_out.buf_wdata[DroppedBit] == dropped_q);
 
       // strobes only on the grid
       for (int i = 0; i < HistoryLen; i++) begin
@@ -176,67 +175,23 @@ module gpf_jet_framer_formal #(
       end
 
       // links to the design state
-      assert (u_framer.seq_q == in_frame);
+      assert (u_framer.u_out.seq_q == in_frame);
       for (int i = 0; i < FrameWords - 1; i++) begin
-        if (history_q[i]) assert (u_framer.word_q == WordIndexW'(i + 1));
+        if (history_q[i]) assert (u_framer.u_out.word_q == WordIndexW'(i + 1));
       end
-      if (in_frame) assert (u_framer.write_q == write_q);
-      assert (u_framer.drop_pending_q == dropped_q);
-      assert (words_q == WordsW'(u_framer.backlog_q));
+      if (in_frame) assert (u_framer.u_out.write_q == write_q);
+      assert (u_framer.u_out.drop_pending_q == dropped_q);
+      assert (words_q == WordsW'(u_framer.u_out.backlog_q));
       assert (lane_word_q == u_framer.u_out.lane_word_q);
 
       // one frame per cadence while the lane has not stalled
-      if (!Backpressure || (StallInvariants && !u_framer.u_out.stalled_q)) begin
+      if (!Backpressure || !u_framer.u_out.stalled_q) begin
         assert (tvalid == lane_busy);
         assert (!tvalid || tlast == lane_trailer);
         assert (!lane_header || lane_word_q == '0);
         assert (!start || write);
         assert (u_framer.u_out.skid_count_q == '0);
         assert (u_framer.u_out.avail_q == WordsW'(frame_write_q));
-      end
-    end
-  end
-
-  // BUFFER TAGS
-  // These close the induction at the full frame with a stalled lane. They are
-  // enabled only for the k-induction tasks, because abc pdr took far longer
-  // with them at the small frame.
-  localparam int unsigned BufferWords = 2 * FrameWords;
-  localparam int unsigned BufAddrW = $clog2(BufferWords);
-
-  function automatic int unsigned read_distance(int unsigned addr, logic [BufAddrW-1:0] raddr);
-    return (addr + BufferWords - int'(raddr)) % BufferWords;
-  endfunction
-
-  function automatic bit tag_holds(int unsigned word, logic [WordW-1:0] data);
-    if (word == 0) return data[WordW-1-:8] == HeaderTag;
-    if (word == FrameWords - 1) return data[31:24] == TrailerTag;
-    return 1'b1;
-  endfunction
-
-  always_comb begin
-    if (rst_ni && StallInvariants) begin
-      // words waiting in the buffer
-      for (int a = 0; a < BufferWords; a++) begin
-        if (a % FrameWords == 0 || a % FrameWords == FrameWords - 1) begin
-          if (read_distance(a, u_framer.u_out.buf_raddr_q) < int'(u_framer.u_out.avail_q)) begin
-            assert (tag_holds(a % FrameWords, u_framer.u_out.u_buffer.mem_q[a]));
-          end
-        end
-      end
-
-      // read register and skid
-      if (u_framer.u_out.inflight_q) begin
-        assert (tag_holds(
-            (int'(u_framer.u_out.read_word_q) + FrameWords - 1) % FrameWords,
-            u_framer.u_out.u_buffer.rdata_q
-        ));
-      end
-      if (u_framer.u_out.skid_count_q != '0) begin
-        assert (tag_holds((int'(lane_word_q) + 1) % FrameWords, u_framer.u_out.skid_data_q[0]));
-      end
-      if (u_framer.u_out.skid_count_q == 2'd2) begin
-        assert (tag_holds((int'(lane_word_q) + 2) % FrameWords, u_framer.u_out.skid_data_q[1]));
       end
     end
   end

@@ -32,8 +32,8 @@ ready: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.
 stall: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_frame_buffer.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal -G Backpressure=1
 ready_tight: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_frame_buffer.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal -G Cadence=6
 full: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_frame_buffer.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal -G FrameWords=20 -G Cadence=48
-stall_full: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_frame_buffer.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal -G FrameWords=20 -G Cadence=48 -G Backpressure=1 -G StallInvariants=1
-stall_full_tight: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_frame_buffer.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal -G FrameWords=20 -G Cadence=20 -G Backpressure=1 -G StallInvariants=1
+stall_full: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_frame_buffer.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal -G FrameWords=20 -G Cadence=48 -G Backpressure=1
+stall_full_tight: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_crc_pkg.sv gpf_ram_1r1w.sv gpf_frame_buffer.sv gpf_jet_framer.sv gpf_jet_framer_formal.sv --top gpf_jet_framer_formal -G FrameWords=20 -G Cadence=20 -G Backpressure=1
 prep -top gpf_jet_framer_formal
 
 [files]

@@ -1,23 +1,24 @@
-// Two-frame output buffer with output register and skid, shared by the framers.
+// Frame sequence, CRC and two-frame output buffer, shared by the framers.
 `include "gpf_assert.svh"
 
 module gpf_frame_buffer #(
     parameter int unsigned FrameWords = gpf_pkg::FrameWords,
     parameter logic [7:0] HeaderTag = gpf_pkg::HeaderTag,  // lane checks only
     parameter logic [7:0] TrailerTag = gpf_pkg::TrailerTag,
-    parameter int unsigned BacklogW = $clog2(2 * FrameWords + 1)
+    parameter int unsigned WordIndexW = $clog2(FrameWords)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                      we_i,
-    input logic [gpf_pkg::WordW-1:0] wdata_i,
-    // Checks only: words of written frames not yet transferred, and words of
-    // the frame being written that are still to come.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [      BacklogW-1:0] backlog_i,
-    input logic [      BacklogW-1:0] unwritten_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                      start_i,       // decision, with the header
+    input logic [gpf_pkg::WordW-1:0] header_i,
+    input logic [gpf_pkg::WordW-1:0] word_i,        // taken while body_o is high
+    input logic [ gpf_pkg::CrcW-1:0] trailer_low_i, // taken in the trailer cycle
+
+    output logic                  write_ok_o,  // frame of start_i written, not dropped
+    output logic                  dropped_o,   // dropped flag for the next header
+    output logic [WordIndexW-1:0] word_o,      // frame word of the cycle, 1 to the trailer
+    output logic                  body_o,
 
     output logic [gpf_pkg::WordW-1:0] tdata_o,
     output logic                      tvalid_o,
@@ -26,22 +27,84 @@ module gpf_frame_buffer #(
 );
 
   import gpf_pkg::WordW;
+  import gpf_pkg::CrcW;
+  import gpf_crc_pkg::crc_step64;
+  import gpf_crc_pkg::crc_step32;
 
   localparam int unsigned BufferWords = 2 * FrameWords;
+  localparam int unsigned BacklogW = $clog2(BufferWords + 1);
   localparam int unsigned BufAddrW = $clog2(BufferWords);
-  localparam int unsigned WordIndexW = $clog2(FrameWords);
   localparam int unsigned OutCredits = 3;  // output register, two skid entries
   localparam logic [WordIndexW-1:0] LastWord = WordIndexW'(FrameWords - 1);
 
-  `GPF_ASSERT_INIT(BacklogFits, BacklogW >= $clog2(BufferWords + 1))
+  `GPF_ASSERT_INIT(FrameFits, FrameWords >= 3 && WordIndexW == $clog2(FrameWords))
 
-  // WRITE
+  // DECISION
+  logic [BacklogW-1:0] backlog_q;  // words of written frames not yet transferred
+  logic                write_ok;
+  logic                drop_pending_q;
+
+  assign write_ok = backlog_q <= BacklogW'(FrameWords);
+
+  // FRAME SEQUENCE
+  logic                  seq_q;
+  logic [WordIndexW-1:0] word_q;
+  logic                  write_q;
+  logic [      CrcW-1:0] crc_q;
+  logic                  seq_end;
+  logic                  body_word;
+  logic [     WordW-1:0] trailer;
+
+  assign seq_end   = seq_q && word_q == LastWord;
+  assign body_word = seq_q && !seq_end;
+  assign trailer   = {~crc_step32(crc_q, trailer_low_i), trailer_low_i};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q          <= 1'b0;
+      word_q         <= '0;
+      write_q        <= 1'b0;
+      drop_pending_q <= 1'b0;
+      crc_q          <= '1;
+    end else begin
+      if (start_i) begin
+        seq_q          <= 1'b1;
+        word_q         <= WordIndexW'(1);
+        write_q        <= write_ok;
+        drop_pending_q <= !write_ok;
+        crc_q          <= crc_step64('1, header_i);
+      end else if (seq_q) begin
+        seq_q  <= !seq_end;
+        word_q <= word_q + 1'b1;
+        if (body_word) crc_q <= crc_step64(crc_q, word_i);
+      end
+    end
+  end
+
+  assign write_ok_o = write_ok;
+  assign dropped_o  = drop_pending_q;
+  assign word_o     = word_q;
+  assign body_o     = body_word;
+
+  // BUFFER WRITE
+  logic                buf_we;
+  logic [   WordW-1:0] buf_wdata;
+  logic [BacklogW-1:0] unwritten_words;  // of the frame being written
   logic [BufAddrW-1:0] buf_waddr_q;
+
+  assign buf_we = (start_i && write_ok) || (seq_q && write_q);
+  assign unwritten_words = (seq_q && write_q) ? BacklogW'(FrameWords) - BacklogW'(word_q) : '0;
+
+  always_comb begin
+    if (start_i) buf_wdata = header_i;
+    else if (seq_end) buf_wdata = trailer;
+    else buf_wdata = word_i;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_waddr_q <= '0;
-    end else if (we_i) begin
+    end else if (buf_we) begin
       buf_waddr_q <= (buf_waddr_q == BufAddrW'(BufferWords - 1)) ? '0 : buf_waddr_q + 1'b1;
     end
   end
@@ -68,7 +131,7 @@ module gpf_frame_buffer #(
       inflight_q      <= 1'b0;
       inflight_last_q <= 1'b0;
     end else begin
-      avail_q    <= avail_q + BacklogW'(we_i) - BacklogW'(buf_re);
+      avail_q    <= avail_q + BacklogW'(buf_we) - BacklogW'(buf_re);
       inflight_q <= buf_re;
       if (buf_re) begin
         buf_raddr_q     <= (buf_raddr_q == BufAddrW'(BufferWords - 1)) ? '0 : buf_raddr_q + 1'b1;
@@ -84,9 +147,9 @@ module gpf_frame_buffer #(
   ) u_buffer (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (we_i),
+      .we_i   (buf_we),
       .waddr_i(buf_waddr_q),
-      .wdata_i(wdata_i),
+      .wdata_i(buf_wdata),
       .re_i   (buf_re),
       .raddr_i(buf_raddr_q),
       .rdata_o(buf_rdata)
@@ -163,6 +226,15 @@ module gpf_frame_buffer #(
   assign tvalid_o = out_valid_q;
   assign tlast_o  = out_last_q;
 
+  // BACKLOG
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_q <= '0;
+    end else begin
+      backlog_q <= backlog_q + ((start_i && write_ok) ? BacklogW'(FrameWords) : '0) - BacklogW'(pop);
+    end
+  end
+
   // CHECKS
 `ifndef SYNTHESIS
   function automatic logic [WordIndexW-1:0] word_after(logic [WordIndexW-1:0] word,
@@ -187,7 +259,7 @@ module gpf_frame_buffer #(
   assign inflight_on_last = word_after(lane_word_q, int'(read_words) - 1) == LastWord;
   assign skid_first_on_last = word_after(lane_word_q, 1) == LastWord;
   assign skid_second_on_last = word_after(lane_word_q, 2) == LastWord;
-  assign pending_word = (unwritten_i == '0) ? '0 : WordIndexW'(FrameWords - int'(unwritten_i));
+  assign pending_word = (unwritten_words == '0) ? '0 : WordIndexW'(FrameWords - int'(unwritten_words));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,10 +271,10 @@ module gpf_frame_buffer #(
       if (pop) begin
         lane_word_q <= (lane_word_q == LastWord) ? '0 : lane_word_q + 1'b1;
       end
-      if (we_i) begin
+      if (buf_we) begin
         write_word_q <= (write_word_q == LastWord) ? '0 : write_word_q + 1'b1;
       end
-      write_line_q <= {write_line_q[1:0], we_i};
+      write_line_q <= {write_line_q[1:0], buf_we};
       if (tvalid_o && !tready_i) stalled_q <= 1'b1;
     end
   end
@@ -210,20 +282,26 @@ module gpf_frame_buffer #(
 
   `GPF_ASSERT(LaneHeld, !$past(tvalid_o && !tready_i) || (tvalid_o && tdata_o == $past(tdata_o)
               && tlast_o == $past(tlast_o)))
-  `GPF_ASSERT(BacklogBound, backlog_i <= BacklogW'(BufferWords))
-  `GPF_ASSERT(AvailBound, avail_q <= backlog_i)
+  `GPF_ASSERT(BacklogBound, backlog_q <= BacklogW'(BufferWords))
+  `GPF_ASSERT(AvailBound, avail_q <= backlog_q)
   `GPF_ASSERT(CreditBound, (3'(out_valid_q) + 3'(skid_count_q) + 3'(inflight_q)) <= 3'(OutCredits))
-  `GPF_ASSERT(NoOverwrite, !we_i || avail_q < BacklogW'(BufferWords))
+  `GPF_ASSERT(NoOverwrite, !buf_we || avail_q < BacklogW'(BufferWords))
   `GPF_ASSERT(LaneLastOnTrailer, !tvalid_o || tlast_o == (lane_word_q == LastWord))
   `GPF_ASSERT(LaneHeaderTag, !(tvalid_o && lane_word_q == '0) || tdata_o[WordW-1-:8] == HeaderTag)
   `GPF_ASSERT(LaneTrailerTag, !(tvalid_o && tlast_o) || tdata_o[31:24] == TrailerTag)
+
+  // Frame sequence
+  `GPF_ASSERT(OneFrameAtATime, !start_i || !seq_q)
+  `GPF_ASSERT(SequenceWord, !seq_q || (word_q != '0 && word_q <= LastWord))
+  `GPF_ASSERT(WriteWhole, !buf_we || start_i == (unwritten_words == '0))
+  `GPF_ASSERT(DecideOnFrameEnd, !start_i || unwritten_words == '0)
 
   // Bookkeeping
   `GPF_ASSERT(AddressRange, int'(buf_waddr_q) < BufferWords && int'(buf_raddr_q) < BufferWords)
   `GPF_ASSERT(WordRange,
               read_word_q <= LastWord && lane_word_q <= LastWord && write_word_q <= LastWord)
-  `GPF_ASSERT(UnwrittenRange, unwritten_i < BacklogW'(FrameWords))
-  `GPF_ASSERT(PathCount, backlog_i == avail_q + read_words + unwritten_i)
+  `GPF_ASSERT(UnwrittenRange, unwritten_words < BacklogW'(FrameWords))
+  `GPF_ASSERT(PathCount, backlog_q == avail_q + read_words + unwritten_words)
   `GPF_ASSERT(SkidBehindOutput, skid_count_q == '0 || (out_valid_q && skid_count_q <= 2'd2))
   `GPF_ASSERT(ReadPosition, read_word_q == word_after(lane_word_q, int'(read_words)))
   `GPF_ASSERT(WritePosition, write_word_q == word_after(read_word_q, int'(avail_q)))

@@ -51,22 +51,16 @@ module gpf_framer #(
     output gpf_pkg::tap_evt_t   tap_evt_o
 );
 
-  import gpf_pkg::WordW;
   import gpf_pkg::CrcW;
   import gpf_pkg::IndexW;
   import gpf_pkg::EventSetW;
   import gpf_pkg::evt_desc_t;
   import gpf_pkg::frame_header_t;
-  import gpf_pkg::frame_trailer_t;
   import gpf_pkg::event_cnt_t;
   import gpf_pkg::NumSides;
   import gpf_pkg::SideMinus;
   import gpf_pkg::SidePlus;
-  import gpf_crc_pkg::crc_step64;
-  import gpf_crc_pkg::crc_step32;
 
-  localparam int unsigned BufferWords = 2 * FrameWords;
-  localparam int unsigned BacklogW = $clog2(BufferWords + 1);
   localparam int unsigned LineStages = DecisionDelay + 1 - ReadLatency;
   localparam int unsigned SlotCountW = $clog2(Slots + 1);
   localparam int unsigned WordIndexW = $clog2(FrameWords);
@@ -178,19 +172,18 @@ module gpf_framer #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      line_read_q <= '0;
+      line_read_q  <= '0;
+      line_index_q <= '0;
+      line_set_q   <= '0;
     end else begin
-      line_read_q[0] <= line_in_read;
-      for (int i = 1; i < LineStages; i++) line_read_q[i] <= line_read_q[i-1];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    line_index_q[0] <= drain_index_i;
-    line_set_q[0]   <= line_in_set;
-    for (int i = 1; i < LineStages; i++) begin
-      line_index_q[i] <= line_index_q[i-1];
-      line_set_q[i]   <= line_set_q[i-1];
+      line_read_q[0]  <= line_in_read;
+      line_index_q[0] <= drain_index_i;
+      line_set_q[0]   <= line_in_set;
+      for (int i = 1; i < LineStages; i++) begin
+        line_read_q[i]  <= line_read_q[i-1];
+        line_index_q[i] <= line_index_q[i-1];
+        line_set_q[i]   <= line_set_q[i-1];
+      end
     end
   end
 
@@ -198,21 +191,24 @@ module gpf_framer #(
   assign word_index_o = line_index_q[LineStages-1];
   assign word_set_o   = line_set_q[LineStages-1];
 
-  // DECISION
-  logic          [BacklogW-1:0] backlog_q;  // words of written frames not yet transferred
-  logic                         write_ok;
-  frame_header_t                header;
-
-  assign write_ok = backlog_q <= BacklogW'(FrameWords);
-
-  logic drop_pending_q;
+  // FRAME
+  logic                                write_ok;
+  logic                                dropped;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [     WordIndexW-1:0] frame_word;  // read by the slot tap only
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                slot_word;
+  frame_header_t                       header;
+  logic          [           CrcW-1:0] trailer_low;
+  logic          [         CountW-1:0] frame_truncated_q;
+  logic          [gpf_pkg::CountW-1:0] frame_suppressed_q;
 
   always_comb begin
     header             = '0;
     header.tag         = HeaderTag;
     header.halo_plus   = frame_flags_q[SidePlus];
     header.halo_minus  = frame_flags_q[SideMinus];
-    header.dropped     = drop_pending_q;
+    header.dropped     = dropped;
     header.vtx_missing = desc_q.vtx_missing;
     header.flags       = desc_q.flags;
     header.emitted     = gpf_pkg::CountW'(kept_q);
@@ -220,94 +216,40 @@ module gpf_framer #(
     header.bx          = desc_q.bx;
   end
 
-  // FRAME SEQUENCE
-  logic                                 seq_q;
-  logic           [     WordIndexW-1:0] word_q;
-  logic                                 write_q;
-  logic           [         CountW-1:0] frame_truncated_q;
-  logic           [gpf_pkg::CountW-1:0] frame_suppressed_q;
-  logic           [           CrcW-1:0] crc_q;
-  logic                                 seq_end;
-  logic                                 slot_word;
-  frame_trailer_t                       trailer;
-  logic           [           CrcW-1:0] trailer_low;
-
-  assign seq_end = seq_q && word_q == WordIndexW'(FrameWords - 1);
-  assign slot_word = seq_q && !seq_end;
-
-  assign trailer_low = {TrailerTag, 8'h00, 8'(frame_truncated_q), 8'(frame_suppressed_q)};
-
-  always_comb begin
-    trailer = frame_trailer_t'({~crc_step32(crc_q, trailer_low), trailer_low});
-  end
-
+  // The trailer counts are taken at the decision, because the next drain
+  // overwrites truncated_q before the trailer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seq_q              <= 1'b0;
-      word_q             <= '0;
-      write_q            <= 1'b0;
       frame_truncated_q  <= '0;
       frame_suppressed_q <= '0;
-      drop_pending_q     <= 1'b0;
-      crc_q              <= '1;
-    end else begin
-      if (decide) begin
-        seq_q              <= 1'b1;
-        word_q             <= WordIndexW'(1);
-        write_q            <= write_ok;
-        frame_truncated_q  <= truncated_q;
-        frame_suppressed_q <= desc_q.suppressed;
-        drop_pending_q     <= !write_ok;
-        crc_q              <= crc_step64('1, header);
-      end else if (seq_q) begin
-        seq_q  <= !seq_end;
-        word_q <= word_q + 1'b1;
-        if (slot_word) crc_q <= crc_step64(crc_q, word_i);
-      end
+    end else if (decide) begin
+      frame_truncated_q  <= truncated_q;
+      frame_suppressed_q <= desc_q.suppressed;
     end
   end
 
-  // OUTPUT BUFFER
-  logic                buf_we;
-  logic [   WordW-1:0] buf_wdata;
-  logic [BacklogW-1:0] unwritten_words;  // of the frame being written
-  logic                pop;
-
-  assign buf_we = (decide && write_ok) || (seq_q && write_q);
-  assign unwritten_words = (seq_q && write_q) ? BacklogW'(FrameWords) - BacklogW'(word_q) : '0;
-  assign pop = out_tvalid_o && out_tready_i;
-
-  always_comb begin
-    if (decide) buf_wdata = header;
-    else if (seq_end) buf_wdata = trailer;
-    else buf_wdata = word_i;
-  end
+  assign trailer_low = {TrailerTag, 8'h00, 8'(frame_truncated_q), 8'(frame_suppressed_q)};
 
   gpf_frame_buffer #(
       .FrameWords(FrameWords),
       .HeaderTag (HeaderTag),
       .TrailerTag(TrailerTag)
   ) u_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .we_i       (buf_we),
-      .wdata_i    (buf_wdata),
-      .backlog_i  (backlog_q),
-      .unwritten_i(unwritten_words),
-      .tdata_o    (out_tdata_o),
-      .tvalid_o   (out_tvalid_o),
-      .tready_i   (out_tready_i),
-      .tlast_o    (out_tlast_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (decide),
+      .header_i     (header),
+      .word_i       (word_i),
+      .trailer_low_i(trailer_low),
+      .write_ok_o   (write_ok),
+      .dropped_o    (dropped),
+      .word_o       (frame_word),
+      .body_o       (slot_word),
+      .tdata_o      (out_tdata_o),
+      .tvalid_o     (out_tvalid_o),
+      .tready_i     (out_tready_i),
+      .tlast_o      (out_tlast_o)
   );
-
-  // BACKLOG
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      backlog_q <= '0;
-    end else begin
-      backlog_q <= backlog_q + ((decide && write_ok) ? BacklogW'(FrameWords) : '0) - BacklogW'(pop);
-    end
-  end
 
   // FRAME DONE AND COUNTERS
   // Every frame reports at its decision, written or dropped. The framer reads
@@ -350,7 +292,7 @@ module gpf_framer #(
     gpf_pkg::tap_evt_t   tap_evt_q;
     logic                tap_valid;
 
-    assign tap_valid = slot_word && int'(word_q) <= int'(tap_evt_q.emitted);
+    assign tap_valid = slot_word && int'(frame_word) <= int'(tap_evt_q.emitted);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -367,8 +309,8 @@ module gpf_framer #(
           tap_evt_q.emitted     <= gpf_pkg::CountW'(kept_q);
         end
         tap_q.active <= slot_word;
-        tap_q.first  <= slot_word && word_q == WordIndexW'(1);
-        tap_q.last   <= slot_word && word_q == WordIndexW'(Slots);
+        tap_q.first  <= slot_word && frame_word == WordIndexW'(1);
+        tap_q.last   <= slot_word && frame_word == WordIndexW'(Slots);
         tap_q.valid  <= tap_valid;
         tap_q.word   <= tap_valid ? word_i : '0;
       end
@@ -394,21 +336,15 @@ module gpf_framer #(
       for (int i = 1; i < ReadLatency; i++) reads_q[i] <= reads_q[i-1];
     end
   end
-
-  localparam logic [WordIndexW-1:0] LastWord = WordIndexW'(FrameWords - 1);
 `endif
 
   `GPF_ASSERT(IdleWordZero, !slot_word || reads_q[ReadLatency-1] || word_i == '0)
   `GPF_ASSERT(ReadOnlyForSlots, !reads_q[ReadLatency-1] || slot_word)
-  `GPF_ASSERT(OneFrameAtATime, !decide || !seq_q || seq_end)
   `GPF_ASSERT(FlagQueueNoOverflow, !(halo_flags_valid_i && flag_full && !desc_valid_i))
   `GPF_ASSERT(FlagQueueNoUnderflow, !(desc_valid_i && flag_empty))
   `GPF_ASSERT(DescHeldToDecision, !(desc_valid_i && decide_pending_q))
   `GPF_ASSERT(DrainWithinSlots,
               !drain_active_i || drain_first_i || drain_slot_q < SlotCountW'(Slots))
   `GPF_ASSERT(FirstBeforeDecision, !(drain_first_i && decide_pending_q && !decide))
-  `GPF_ASSERT(WriteWhole, !buf_we || decide == (unwritten_words == '0))
-  `GPF_ASSERT(DecideOnFrameEnd, !decide || unwritten_words == '0)
-  `GPF_ASSERT(SequenceWord, !seq_q || (word_q != '0 && word_q <= LastWord))
 
 endmodule

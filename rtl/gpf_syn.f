@@ -40,6 +40,7 @@ rtl/gpf_jet_chain.sv
 rtl/gpf_jet_cordic.sv
 rtl/gpf_jet_sums.sv
 rtl/gpf_jet_framer.sv
+rtl/gpf_tau_framer.sv
 rtl/gpf_tau_seed_pe.sv
 rtl/gpf_tau_seeds.sv
 rtl/gpf_tau_pe.sv
