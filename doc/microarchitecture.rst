@@ -734,9 +734,11 @@ window slots, selected by ``evt_desc_t.set``. Entry ``40 * set + slot`` of lane
 gpf_framer
 ~~~~~~~~~~
 
-Takes the sorter drain and the packer's descriptor, forms the header, slots and
-trailer, computes the CRC 64 bits a cycle, writes the 96-word output buffer
-(a ``gpf_ram_1r1w``) or drops the frame, and drives the output lane.
+Takes the sorter drain and the packer's descriptor, forms the header and the
+trailer counts, and reads the slot words from the word store. The frame
+sequence is left to ``gpf_frame_buffer``, which decides between writing and
+dropping, computes the CRC 64 bits a cycle, writes the 96-word output buffer
+and drives the output lane.
 
 The frame cannot enter the output buffer before its decision in event cycle 251,
 because until then the buffer may still hold unsent words of earlier frames.
@@ -744,8 +746,9 @@ The framer therefore keeps only the input index and event set of each drained
 slot, in a 28-stage delay line from the drain (event cycle 222 + s). The line
 reads the word store in event cycle 250 + s, so the word of slot s arrives in
 cycle 252 + s, when it enters the CRC and the buffer. An idle slot sends no
-read and takes the zero word. The buffer feeds the lane through an output
-register and two skid entries.
+read and takes the zero word. Every flop of the line is reset, the index and
+set as well as the read bit, although the word store ignores the index
+without a read.
 
 ``frame_done``, ``frame_commit`` and the per-event counter increments are
 reported together in event cycle 252, one cycle after the decision, for a
@@ -1249,13 +1252,13 @@ all three.
 gpf_jet_framer
 ^^^^^^^^^^^^^^
 
-In the strobe cycle (359) the framer compares the words waiting in its
-40-word buffer with the frame length, writes the header or drops the frame,
-and starts the CRC (the functions of ``gpf_crc_pkg``, which ``gpf_framer``
-also uses) with the header. Words 1 to 18 come in 360 to 377 and go into the
-CRC and, for a written frame, into the buffer. The trailer is formed in 378
-from the unclustered and lost-seed counts of the record, which the sums unit
-holds until its next strobe. With the lane ready the header is on
+The framer forms the header and the trailer counts from the record and
+passes them with the strobe and the words to ``gpf_frame_buffer``. In the
+strobe cycle (359) the 40-word buffer is written with the header or the frame
+is dropped. Words 1 to 18 come in 360 to 377 and go into the CRC and, for a
+written frame, into the buffer. The trailer is formed in 378 from the
+unclustered and lost-seed counts of the record, which the sums unit holds
+until its next strobe. With the lane ready the header is on
 ``jet_tdata_o`` in 362. The first frame written after a drop carries the
 dropped flag. ``cnt_o`` carries the decision in 360 for a written and a
 dropped frame alike and is zero in other cycles. Assertions check that
@@ -1265,11 +1268,462 @@ the record does not change while a frame is formed (``RecordHeld``).
 gpf_frame_buffer
 ^^^^^^^^^^^^^^^^
 
-Both framers write through ``gpf_frame_buffer``, which holds the buffer of
-2 x ``FrameWords`` words (a ``gpf_ram_1r1w``), the read side, the output
-register and the two skid entries. The framer keeps the backlog and the
-decision, and passes the backlog and the words still to be written on two
-ports that only the checks read.
+Every framer (``gpf_framer``, ``gpf_jet_framer`` and ``gpf_tau_framer``)
+builds its frame through ``gpf_frame_buffer``. A framer only forms its
+header, its body words and the low half of its trailer. The unit holds the
+rest of the frame sequence:
+
+- the backlog of written words not yet on the lane, and the write-or-drop
+  decision against it,
+- the dropped flag for the next header,
+- the word counter, and the CRC over the header and the body, 64 bits a
+  cycle, closed with the low half of the trailer (``gpf_crc_pkg``),
+- the buffer of 2 x ``FrameWords`` words (a ``gpf_ram_1r1w``), its read
+  side, the output register and the two skid entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``start_i``, ``header_i``
+     - 1, ``WordW``
+     - Decision in cycle d. The header is written when at most
+       ``FrameWords`` words wait, otherwise the whole frame is dropped
+   * - ``write_ok_o``
+     - 1
+     - The outcome of a decision in its own cycle, for the framer's counters
+   * - ``dropped_o``
+     - 1
+     - The last decision dropped its frame, for the dropped bit of the next
+       header
+   * - ``word_o``, ``body_o``
+     - ``WordIndexW``, 1
+     - Frame word k in cycle d + k. ``body_o`` is high for the body words,
+       1 to ``FrameWords`` - 2
+   * - ``word_i``
+     - ``WordW``
+     - Body word, taken into the CRC and, for a written frame, into the
+       buffer while ``body_o`` is high
+   * - ``trailer_low_i``
+     - 32
+     - Low half of the trailer in cycle d + ``FrameWords`` - 1. The unit adds
+       the CRC in the high half
+   * - ``tdata_o``, ``tvalid_o``, ``tready_i``, ``tlast_o``
+     -
+     - The lane. With the lane ready the header is on it in d + 3
+
+A decision must not come while a frame is still being formed
+(``OneFrameAtATime``). The unit's assertions also check that a frame is
+written whole (``WriteWhole``) and that the backlog, the words in the
+buffer, the read side and the lane position agree with each other.
+
+Tau lane
+~~~~~~~~
+
+The tau lane reads the same tap as the jet lane and makes two passes over
+every event. In pass 1 a chain of eight seed PEs decides the seeds while every
+tap slot is written into a replay store. Pass 2 reads the slots back ``R`` =
+49 cycles later (``TauReplayDelay``) and sends them through the tau chain,
+whose PEs have taken their seeds from pass 1 by then. Below, ``t`` counts
+cycles from the tap's slot 0, which is event cycle 253.
+
+.. code-block:: text
+
+    pup_framer tap (slot s in 253 + s)
+        |
+        v
+    tau_seeds: 8 x tau_seed_pe ---seed_write_o, seed_o (302 + 3j)---> tau_chain holding registers
+        |
+        +-- replay store (128x64, bank = event parity) ---slot_o (302 + s), cfg_o, evt_o---> tau_chain
+
+.. list-table:: Pass 1 and the replay
+   :header-rows: 1
+
+   * - Event cycle
+     - ``t``
+     - Step
+   * - 253 + s
+     - s
+     - Slot s on the tap, written into the replay store. The settings are
+       copied in 253 and the seed candidate bit is formed
+   * - 254 + s + 3j
+     - s + 1 + 3j
+     - Slot s in the first stage of seed PE j
+   * - 301 + 3j
+     - 48 + 3j
+     - Seed PE j closes, with slot 45 in its third stage
+   * - 302 + 3j
+     - 49 + 3j
+     - ``seed_write_o[j]`` and ``seed_o[j]``
+   * - 300 + s
+     - 47 + s
+     - Replay read of slot s
+   * - 302 + s
+     - 49 + s
+     - Slot s on ``slot_o``, ``cfg_o`` from 302
+   * - 323
+     - 70
+     - Slot 45 leaves seed PE 7. The seed and lost-seed counts are final
+       and go into the event's record bank
+   * - 347
+     - 94
+     - ``slot_o.last`` and ``evt_o``
+
+gpf_cone_test
+^^^^^^^^^^^^^
+
+The cone geometry of a seed PE lives in its own module, which
+``gpf_jet_pe``, ``gpf_tau_seed_pe`` and ``gpf_tau_pe`` instantiate. It holds
+payload only, with no reset and no markers, so the caller keeps the slot's
+markers in step with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Contract
+   * - ``eta_i``, ``phi_i``
+     - signed ``EtaW``, ``PhiW``
+     - Slot position, in the caller's first stage (cycle c)
+   * - ``seed_eta_i``, ``seed_phi_i``
+     - signed ``EtaW``, ``PhiW``
+     - Seed position, in cycle c
+   * - ``far_o``
+     - 1
+     - In c + 2. A difference reached the clamp, so dR2 is above every limit
+   * - ``dr2_o``
+     - ``[ConeDr2W-1:0]``
+     - In c + 2. dR2 of the unclamped differences, meaningful when
+       ``far_o`` is clear
+
+The stages are:
+
+- c: the differences, ``dphi`` wrapped into [-720, 720), the two
+  magnitudes and the far flag (a magnitude of 256 or more), registered,
+- c + 1: the squares of the two 8-bit magnitudes, each from half the
+  partial products of a multiplier, registered,
+- c + 2: ``dr2_o`` as the sum of the two squares.
+
+A slot is in a cone with limit ``L`` when ``!far_o && dr2_o <= L``. A
+clamped difference squares to 65536, above every 16-bit limit, so this is
+the decision of the clamped dR2 of the spec. ``dr2_o`` is the one output
+not taken from a flop, because the caller compares it in the same stage, as
+the jet PE did before the module was split out. The jet PE is unchanged bit
+for bit.
+
+gpf_tau_seeds
+^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Contract
+   * - ``tap_i``, ``tap_evt_i``
+     - ``frame_tap_t``, ``tap_evt_t``
+     - The PUPPI framer's tap, as for ``gpf_jet_chain``
+   * - ``tau_cfg_i``, ``commit_now_i``
+     - ``tau_cfg_t``, 1
+     - Shadow settings, taken as in ``gpf_jet_chain``
+   * - ``seed_write_o``, ``seed_o``
+     - ``[NumPes-1:0]``, ``tau_seed_t [NumPes-1:0]``
+     - Seed PE j hands over its seed in 302 + 3j, every PE every event,
+       ``valid`` clear when the PE made no seed. ``seed_o[j]`` holds until
+       the next write
+   * - ``slot_o``
+     - ``tau_slot_t``
+     - Pass 2, slot s in 302 + s with the markers of the tap, zero in
+       other cycles
+   * - ``cfg_o``
+     - ``tau_cfg_t``
+     - The event's settings, from ``slot_o.first`` until the next one
+   * - ``evt_o``
+     - ``tau_evt_t``
+     - The event's tap record, seed count and lost-seed count, from
+       ``slot_o.last`` until the next one
+
+``evt_o`` is valid with ``slot_o.last`` and not with ``slot_o.first``,
+because the lost-seed count of an event is final only at ``t`` = 70, when
+its slot 45 leaves the last seed PE.
+
+The parameters are ``NumPes`` (8), ``Slots`` (46) and ``ReplayDelay``
+(``R``, 49). With ``MinPeriod`` = max(``Slots`` + 2, 3 ``NumPes``), the
+shortest spacing of two first slots on the tap, the unit checks at
+elaboration that:
+
+- ``R >= Slots + 3``, so that tau PE j holds its seed, written in
+  ``t = Slots + 3 + 3j``, before pass 2's slot 0 reaches it in
+  ``t = R + 1 + 3j``,
+- ``R >= 3 NumPes + 3``, so that the counts are in their bank before
+  ``evt_o`` takes them in ``t = R + Slots - 2``,
+- ``R + Slots <= 2 MinPeriod + 2``, the bank rule below.
+
+At the default sizes these read 49 >= 49, 49 >= 27 and 95 <= 98. With
+``NumPes`` = 3 and ``Slots`` = 6 they allow ``R`` from 12 to 14.
+
+The seed test happens once, in the input stage. A slot is a seed candidate
+when it is valid, its id is h- or h+ and its ``pt`` is at or above the
+event's ``seed_threshold``. The PEs then carry one candidate bit with the
+slot's position and markers, and no ``pt`` or id. The event's
+``signal_dr2`` travels down the chain with the first marker.
+
+Seed PE j (``gpf_tau_seed_pe``) sees slot s in its first stage in
+``t = s + 1 + 3j``. An empty PE takes the first candidate that reaches it as
+its seed, in that cycle, and that slot leaves as a non-candidate. A
+candidate that reaches a PE holding a seed is compared with it through
+``gpf_cone_test``. In the third stage the candidate bit is cleared when the
+slot lies in the seed's signal cone, which is the blocked state of the spec,
+so a blocked slot never seeds further down. A candidate bit still set as the
+slot leaves PE ``NumPes - 1`` is a lost seed. The PE closes when the last
+marker is in its third stage (``t = Slots + 2 + 3j``) and is empty for the
+next event's slot 0. The unit counts the seeds as the PEs close and the lost
+seeds as the slots leave, as ``gpf_jet_chain`` does for its jets.
+
+The replay store is a ``gpf_ram_1r1w`` of 128 words of 64 bits, which maps
+onto the 128x64 macro. Slot s of an event is written straight from the tap
+at address ``bank * 64 + s`` with ``{valid, id, phi, eta, pt}`` in the low
+41 bits (``TauReplayW``) and zero above. It is written from the tap and not
+from the input stage, because a flop that drives nothing but a macro pin
+misses the macro's hold time of 50 ps at BC. The bank is the event's parity. It
+starts at 0 after reset and toggles at every first slot, so the first event
+after a reset or a relock replays like any other. A timer per bank starts at
+the first slot and starts the read of slot 0 ``R - 2`` cycles later. The read
+data are registered once more on ``slot_o``, and the payload is cleared
+between events, because the macro's read data are undefined after a cycle
+without a read. Two timers are needed because ``R - 2`` may be longer than
+the spacing of two events.
+
+Two small register banks, by the same parity, hold every event's settings
+and tap record (written at its first slot) and its two counts (written in
+``t = Slots + 3 NumPes``). ``cfg_o`` loads from the bank of the event being
+replayed for ``slot_o.first`` and ``evt_o`` for ``slot_o.last``.
+
+The bank rule in numbers, at the default sizes and an event every 48 cycles:
+event k writes its bank of the store in ``t`` = 0 to 45 and reads it in 47
+to 92, and ``evt_o`` takes its record in 93. Event k + 1 writes the other
+bank in 48 to 93. Event k + 2 takes the first bank again from 96. A read and
+a write of one address therefore never meet.
+
+The assertions of the unit check the tap (whole events of ``Slots`` slots,
+first slots at least ``MinPeriod`` apart), the bank rule at every first slot
+(``BankFree``), one replay at a time, one close at a time, the counts, and
+that ``slot_o`` equals the tap of ``R`` cycles before (``ReplayIsTap``,
+against a delay line kept in simulation). In simulation they also check
+with the spec's dR2 that every seed lies outside the signal cone of each
+earlier seed of its event and that the PEs fill in order
+(``SeedOutsideEarlierCones``, ``SeedsFillInOrder``). Each seed PE checks
+its block against the spec's dR2 (``BlockInSignalCone``).
+
+gpf_tau_chain and gpf_tau_pe
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The tau chain builds the taus in pass 2. It has the input register and the
+systolic form of the jet chain, with one tau PE per seed PE, three cycles
+apart. A tau PE makes no seed. It gets its seed from the seed PE of the same
+number through a holding register, so it knows the seed before the event's
+first slot arrives and compares every slot of the event with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Contract
+   * - ``seed_write_i``, ``seed_i``
+     - ``[NumPes-1:0]``, ``tau_seed_t [NumPes-1:0]``
+     - Seed of PE j into its holding register in 302 + 3j
+   * - ``slot_i``
+     - ``tau_slot_t``
+     - Pass 2, slot s in 302 + s
+   * - ``cfg_i``
+     - ``tau_cfg_t``
+     - Settings of the event, taken with ``slot_i.first``
+   * - ``evt_i``
+     - ``tau_evt_t``
+     - Record of the event, taken with ``slot_i.last``
+   * - ``tau_o``, ``tau_index_o``, ``tau_close_o``
+     - ``tau_t``, ``[TauIndexW-1:0]``, 1
+     - PE j's tau in 351 + 3j, every PE every event. ``tau_o`` is zero for a
+       PE without a seed and in every cycle without a close
+   * - ``cfg_o``
+     - ``tau_cfg_t``
+     - Settings of the event whose taus close, from 351 until the next
+       event's 351
+   * - ``evt_o``, ``evt_valid_o``
+     - ``tau_evt_t``, 1
+     - The event record in 373
+
+.. list-table:: Pass 2
+   :header-rows: 1
+
+   * - Event cycle
+     - ``t``
+     - Step
+   * - 302 + s
+     - 49 + s
+     - Slot s on ``slot_i``. The chain copies the settings with slot 0 and
+       the record with slot 45 (347)
+   * - 302 + 3j
+     - 49 + 3j
+     - ``seed_write_i[j]``, the seed of PE j into its holding register
+   * - 303 + s + 3j
+     - 50 + s + 3j
+     - Slot s in the difference stage of PE j
+   * - 305 + s + 3j
+     - 52 + s + 3j
+     - Slot s in the cone stage of PE j, take or isolation
+   * - 350 + 3j
+     - 97 + 3j
+     - PE j closes with the take of slot 45
+   * - 351 + 3j
+     - 98 + 3j
+     - Tau of PE j on ``tau_o``, ``cfg_o`` loaded in 351
+   * - 373
+     - 120
+     - Event record on ``evt_o``
+
+Counted from slot 0 on ``slot_i``, the tau of PE j is on ``tau_close_o``
+``Slots + 3 + 3j`` cycles later (49 + 3j) and the record on ``evt_valid_o``
+``Slots + 3 * NumPes + 1`` cycles later (71).
+
+The holding register of PE j holds its seed from 303 + 3j, the cycle in
+which slot 0 is in the PE's difference stage. That stage compares with
+``first ? holding : working`` and loads the working seed from the holding
+register, so slot 0 already meets the new seed and the first event after a
+reset gets its taus. The holding register is written for the next event in
+350 + 3j, while the working seed still serves the closing tau.
+
+In the cone stage a PE with a seed decides every valid slot:
+
+- A slot with a signal id (h-, h+, photon, e-, e+), the taken bit clear and
+  ``!far && dr2 <= signal_dr2`` is taken. The PE sets its taken bit on the way
+  out, adds its ``pt`` (saturating at 65535) and counts a prong for h- and h+
+  (with charge -1 or +1) or a strip for the others, all three counts exact.
+- Any other slot with ``!far && dr2 <= iso_dr2`` adds its ``pt`` to the
+  isolation sum (saturating at 8191). That includes slots taken by an
+  earlier PE, while a slot taken by this PE never counts in its own
+  isolation.
+
+A PE without a seed takes nothing and sums nothing. The seed slot is taken
+by its own PE at ``dR2`` = 0, because a seed is never in the signal cone of
+an earlier seed. Both saturating sums are formed for every slot and selected
+by the two decisions, so the adders run beside the ``dR2`` compare and the
+cone stage is no deeper than the jet PE's. ``signal_dr2`` and ``iso_dr2``
+travel down the chain with the first marker, as the jet settings do, and
+``rel_iso`` reaches the framer on ``cfg_o``.
+
+The settings and the record move to their output registers when PE 0
+closes. The record needs a second register for this, because events can
+follow each other by ``3 * NumPes`` cycles, fewer than the
+``3 * NumPes + 1`` from the last slot to ``evt_o``. With it the chain works
+with events ``MinPeriod`` cycles apart (9 cycles at ``NumPes`` = 3 and
+``Slots`` = 6).
+
+The assertions of the chain and its PEs check:
+
+- one close at a time (``OneClose``) and ``tau_o`` zero without a close
+  (``TauOnlyOnClose``),
+- that the slots leaving the last PE with the taken bit set are as many as
+  the prongs and strips of the event's taus (``TakenOnce``),
+- takes and isolation only with a seed (``TakeNeedsSeed``,
+  ``IsolateNeedsSeed``),
+- members within ``Slots``, charge within the prongs and of their parity
+  (``MembersFitSlots``, ``ChargeWithinProngs``, ``ChargeParity``), and a PE
+  without a seed holding nothing (``EmptyHoldsNothing``),
+- the input timing, which is no seed write in the cycle slot 0 reaches the
+  PE (``HoldingNotOnFirst``), each close before the next first slot
+  (``CloseBeforeNextEvent``), the record held until ``evt_o``
+  (``RecordHeld``) and whole events at the input and output of the chain.
+
+gpf_tau_framer
+^^^^^^^^^^^^^^
+
+The framer turns every closing tau into its frame word, keeps the words of an
+event in a tau store and builds the 10-word frame through
+``gpf_frame_buffer``, whose 20-word buffer maps onto the 64x64 macro.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Contract
+   * - ``tau_i``, ``tau_index_i``, ``tau_close_i``
+     - ``tau_t``, ``[TauIndexW-1:0]``, 1
+     - The chain's registered closes, PE 0 to ``NumPes`` - 1 in order, at
+       most one a cycle
+   * - ``cfg_i``
+     - ``tau_cfg_t``
+     - The closing event's settings. Only ``rel_iso`` is read, on each close
+   * - ``evt_i``, ``evt_valid_i``
+     - ``tau_evt_t``, 1
+     - The event record, after the last close of the event
+   * - ``tau_tdata_o``, ``tau_tvalid_o``, ``tau_tready_i``, ``tau_tlast_o``
+     - ``[WordW-1:0]``, 1, 1, 1
+     - The tau lane
+   * - ``cnt_o``
+     - ``tau_cnt_t``
+     - The decision's counter increments, one cycle after it, zero in
+       other cycles
+
+With ``c`` = 351 + 3j the registered close of tau PE j, the framer runs this
+schedule:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event cycle
+     - Step
+   * - c
+     - Clamps of ``prongs``, ``strips`` and ``charge``, the decay mode from
+       the exact counts, and ``pt * rel_iso`` on the one 16x8 multiplier
+   * - c + 1
+     - Isolation test, then the word with its isolated bit into the tau
+       store at {bank, j}, and the bank's isolated count
+   * - 373
+     - ``evt_valid_i``. The record and the bank of its taus are registered
+   * - 376
+     - Decision (``TauDecisionCycle``), header into the buffer, tau 0 read
+       from the store
+   * - 377
+     - ``cnt_o``
+   * - 377 to 384
+     - Frame words 1 to 8, each read from the store one cycle before it
+       enters the CRC
+   * - 379
+     - Header on ``tau_tdata_o`` with the lane ready, port cycle ``P + 381``
+   * - 385
+     - Trailer, with the lost-seed count of the record
+
+A PE without a seed gives an idle word of zero, whatever seed position the
+chain still shows for it, and its isolated bit is clear. The multiplier takes
+``rel_iso`` on the close, because ``cfg_i`` moves to the next event's
+settings at its PE 0 close.
+
+The tau store holds two banks of ``NumPes`` words in flops (1,024 bits). The
+bank toggles at every close of PE 0, so the taus of an event go to the bank
+of its parity, and the record takes the bank number with it. The isolated
+count of the header is summed per bank as the words are written.
+
+The decision is ``evt_valid_i`` delayed by the parameter ``DecisionDelay``
+(3, ``TauDecisionCycle - TauEventCycle``). At this delay a single bank would
+do, because the next event's PE 0 closes in 399, after the last read in 383.
+The second bank lets the decision move later without a new conflict. The
+delay must stay at most 39, so that the last tau word is read before the next
+record arrives (``EventWhileIdle``).
+
+Assertions check that the closes come in PE order (``ClosesInOrder``), that a
+seeded tau has a prong (``SeededTauHasProng``), and that the record comes
+after the last close (``EventAfterCloses``) and while no frame is being read
+(``EventWhileIdle``). A bank is read only when every PE has written it
+(``ReadBankWhole``) and is not written while its frame is pending
+(``ReadBankHeld``). At the decision the seeded PEs come first
+(``TausInSeedOrder``) and their number equals the record's seed count
+(``TauCountAgrees``).
 
 gpf_ram_1r1w
 ~~~~~~~~~~~~

@@ -1,4 +1,4 @@
-// Correlator instance: four input links, three output lanes, the halo exchange and APB4 registers.
+// Correlator instance: four input links, four output lanes, the halo exchange and APB4 registers.
 module gpf_top
   import gpf_pkg::*;
 (
@@ -50,6 +50,12 @@ module gpf_top
     output logic             jet_tvalid_o,
     input  logic             jet_tready_i,
     output logic             jet_tlast_o,
+
+    // Tau frame lane
+    output logic [WordW-1:0] tau_tdata_o,
+    output logic             tau_tvalid_o,
+    input  logic             tau_tready_i,
+    output logic             tau_tlast_o,
 
     // Halo exchange output group
     output logic             halo_active_o,
@@ -244,6 +250,8 @@ module gpf_top
   pup_cfg_t                       pup_cfg;
   jet_cfg_t                       jet_cfg;
   jet_cnt_t                       jet_frame_cnt;
+  tau_cfg_t                       tau_cfg;
+  tau_cnt_t                       tau_frame_cnt;
   event_cnt_t                     pup_frame_cnt;
   halo_cfg_t                      halo_cfg;
   halo_rx_cnt_t    [NumSides-1:0] halo_rx_cnt;
@@ -283,6 +291,7 @@ module gpf_top
       .cfg_o           (cfg),
       .pup_cfg_o       (pup_cfg),
       .jet_cfg_o       (jet_cfg),
+      .tau_cfg_o       (tau_cfg),
       .commit_pending_o(commit_pending),
       .commit_take_i   (commit_take),
       .commit_now_o    (commit_now),
@@ -296,6 +305,7 @@ module gpf_top
       .event_cnt_i     (event_cnt),
       .pup_event_cnt_i (pup_frame_cnt),
       .jet_cnt_i       (jet_frame_cnt),
+      .tau_cnt_i       (tau_frame_cnt),
       .halo_cfg_o      (halo_cfg),
       .halo_rx_cnt_i   (halo_rx_cnt),
       .halo_cnt_i      (halo_cnt)
@@ -810,6 +820,68 @@ module gpf_top
       .cnt_o        (jet_frame_cnt)
   );
 
+  // TAU SEEDS AND REPLAY
+  logic      [NumTaus-1:0] seed_write;
+  tau_seed_t [NumTaus-1:0] seed;
+  tau_slot_t               replay_slot;
+  tau_cfg_t                replay_cfg;
+  tau_evt_t                replay_evt;
+
+  gpf_tau_seeds u_tau_seeds (
+      .clk_i,
+      .rst_ni,
+      .tap_i       (pup_tap),
+      .tap_evt_i   (pup_tap_evt),
+      .tau_cfg_i   (tau_cfg),
+      .commit_now_i(commit_now),
+      .seed_write_o(seed_write),
+      .seed_o      (seed),
+      .slot_o      (replay_slot),
+      .cfg_o       (replay_cfg),
+      .evt_o       (replay_evt)
+  );
+
+  // TAU CHAIN
+  tau_t                     chain_tau;
+  logic     [TauIndexW-1:0] chain_tau_index;
+  logic                     chain_tau_close;
+  tau_cfg_t                 chain_tau_cfg;
+  tau_evt_t                 chain_tau_evt;
+  logic                     chain_tau_evt_valid;
+
+  gpf_tau_chain u_tau_chain (
+      .clk_i,
+      .rst_ni,
+      .seed_write_i(seed_write),
+      .seed_i      (seed),
+      .slot_i      (replay_slot),
+      .cfg_i       (replay_cfg),
+      .evt_i       (replay_evt),
+      .tau_o       (chain_tau),
+      .tau_index_o (chain_tau_index),
+      .tau_close_o (chain_tau_close),
+      .cfg_o       (chain_tau_cfg),
+      .evt_o       (chain_tau_evt),
+      .evt_valid_o (chain_tau_evt_valid)
+  );
+
+  // TAU FRAMER
+  gpf_tau_framer u_tau_framer (
+      .clk_i,
+      .rst_ni,
+      .tau_i      (chain_tau),
+      .tau_index_i(chain_tau_index),
+      .tau_close_i(chain_tau_close),
+      .cfg_i      (chain_tau_cfg),
+      .evt_i      (chain_tau_evt),
+      .evt_valid_i(chain_tau_evt_valid),
+      .tau_tdata_o,
+      .tau_tvalid_o,
+      .tau_tready_i,
+      .tau_tlast_o,
+      .cnt_o      (tau_frame_cnt)
+  );
+
   // PORT CHECKS
   `GPF_ASSERT(LinkReadyAfterReset, $past(rst_ni) |-> &link_tready)
   `GPF_ASSERT(OutputHeldUnderBackpressure, out_tvalid_o && !out_tready_i |=> out_tvalid_o && $stable
@@ -822,7 +894,11 @@ module gpf_top
               (jet_tlast_o))
   `GPF_ASSERT_KNOWN(OutputValidKnown, out_tvalid_o)
   `GPF_ASSERT_KNOWN(PupOutputValidKnown, pup_tvalid_o)
+  `GPF_ASSERT(TauOutputHeldUnderBackpressure,
+              tau_tvalid_o && !tau_tready_i |=> tau_tvalid_o && $stable(tau_tdata_o) && $stable
+              (tau_tlast_o))
   `GPF_ASSERT_KNOWN(JetOutputValidKnown, jet_tvalid_o)
+  `GPF_ASSERT_KNOWN(TauOutputValidKnown, tau_tvalid_o)
 
   // Both framers decide on one event in the same cycle, whatever either lane's backpressure.
   `GPF_ASSERT(FramesDoneTogether, frame_done == pup_frame_done)

@@ -22,16 +22,24 @@ JET_PT_MAX = 0xFFFF
 MHT_MAX = (1 << 20) - 1
 EMPTY_MHT_PHI = 399  # MHT phi of an event without HT jets
 
+TAU_FRAME_WORDS = 10
+TAU_SLOTS = 8
+TAU_LATENCY = 381
+# Keys of the tau settings in the model's event configuration
+TAU_CONFIG_FIELDS = ("tau_seed_threshold", "signal_dr2", "rel_iso")
+TAU_MODES = {"one prong": 0, "one prong with strip": 1, "three prongs": 2, "other": 3}
+
 
 @dataclass(frozen=True)
 class Lane:
     """One output lane: its port prefix, tags, frame length, latency, and where its results sit.
 
     The segment keeps the lane's transfers in the attribute named like the
-    prefix (segment.out, segment.pup, segment.jet) and its stalled cycles in
-    <prefix>_stalls. The model keeps the lane's frames in result.frames,
-    result.pup_frames or result.jet_frames and, per event, words, emitted and
-    dropped with the field prefix in front (event.jet_words, event.jet_dropped).
+    prefix (segment.out, segment.pup, segment.jet, segment.tau) and its
+    stalled cycles in <prefix>_stalls. The model keeps the lane's frames in
+    result.frames, result.pup_frames, result.jet_frames or result.tau_frames
+    and, per event, words, emitted and dropped with the field prefix in front
+    (event.tau_words, event.tau_dropped).
     """
 
     prefix: str
@@ -69,12 +77,13 @@ class Lane:
 OUT = Lane("out", "frame", HEADER_TAG, TRAILER_TAG, "")
 PUP = Lane("pup", "PUPPI frame", 0xC3, 0x3C, "pup_")
 JET = Lane("jet", "jet frame", 0x96, 0x69, "jet_", JET_FRAME_WORDS, JET_LATENCY, None, "jet_header_cycle")
-LANES = (OUT, PUP, JET)
+TAU = Lane("tau", "tau frame", 0xE1, 0x1E, "tau_", TAU_FRAME_WORDS, TAU_LATENCY, None, "tau_header_cycle")
+LANES = (OUT, PUP, JET, TAU)
 CANDIDATE_LANES = (OUT, PUP)
 
 # Header fields that the PUPPI frame shares with the main frame of the event
 SHARED_HEADER = 0xFFF | 0x7F << 16 | 0xFFFFF << 32 | 1 << 52 | 0x3 << 54
-# Header fields of the jet frame taken from the PUPPI frame, its emitted count included
+# Header fields of the jet and the tau frame taken from the PUPPI frame, its emitted count included
 JET_SHARED_HEADER = 0xFFF | 0x7F << 24 | 0xFFFFF << 32 | 1 << 52 | 0x3 << 54
 HALO_FLAG_BITS = {"minus": 54, "plus": 55}
 HALO_ACTIVE_CYCLES = 40
@@ -398,8 +407,154 @@ def jet_frame_problems(words):
     return problems
 
 
+# TAU FRAME FIELDS
+
+def tau_header_fields(word):
+    return {
+        "bx": word & 0xFFF,
+        "taus": (word >> 12) & 0xF,
+        "isolated": (word >> 16) & 0xF,
+        "lost_seed": (word >> 23) & 1,
+        "emitted": (word >> 24) & 0x7F,
+        "flags": (word >> 32) & 0xFFFFF,
+        "vertex_missing": (word >> 52) & 1,
+        "dropped": (word >> 53) & 1,
+        "tag": word >> 56,
+    }
+
+
+def tau_word_fields(word):
+    return {
+        "pt": word & 0xFFFF,
+        "eta": _signed((word >> 16) & 0xFFF, 12),
+        "phi": _signed((word >> 28) & 0x7FF, 11),
+        "prongs": (word >> 39) & 0x7,
+        "charge": _signed((word >> 42) & 0x7, 3),
+        "strips": (word >> 45) & 0x7,
+        "mode": (word >> 48) & 0x3,
+        "isolated": (word >> 50) & 1,
+        "iso": word >> 51,
+    }
+
+
+def tau_trailer_fields(word):
+    return {
+        "lost_seeds": word & 0xFF,
+        "tag": (word >> 24) & 0xFF,
+        "crc": word >> 32,
+    }
+
+
+def tau_frame_crc(words):
+    data = b"".join(word.to_bytes(8, "little") for word in words[:TAU_FRAME_WORDS - 1])
+    return zlib.crc32(data + (words[TAU_FRAME_WORDS - 1] & 0xFFFF_FFFF).to_bytes(4, "little"))
+
+
+def tau_mode(prongs, strips):
+    """Decay mode from the prong and strip counts, which give the same mode saturated at 7 as exact."""
+    if prongs == 1:
+        return TAU_MODES["one prong with strip"] if strips else TAU_MODES["one prong"]
+    return TAU_MODES["three prongs"] if prongs == 3 else TAU_MODES["other"]
+
+
+def tau_dr2(first, second):
+    """dR squared between two (eta, phi) points, as the jet and the tau stage compute it."""
+    deta = max(-256, min(256, first[0] - second[0]))
+    dphi = max(-256, min(256, _wrap(first[1] - second[1])))
+    return deta * deta + dphi * dphi
+
+
+def tau_frame_problems(words):
+    """Spec rules every tau frame must meet on its own, without the model or the settings."""
+    if len(words) != TAU_FRAME_WORDS:
+        return [f"tau frame of {len(words)} words"]
+    problems = []
+    header = tau_header_fields(words[0])
+    trailer = tau_trailer_fields(words[-1])
+
+    # HEADER AND TRAILER
+    if header["tag"] != TAU.header_tag:
+        problems.append(f"header tag 0x{header['tag']:02x}")
+    if words[0] & (0x7 << 20 | 1 << 31):
+        problems.append("header reserved bits set")
+    if trailer["tag"] != TAU.trailer_tag:
+        problems.append(f"trailer tag 0x{trailer['tag']:02x}")
+    if words[-1] & (0xFFFF << 8):
+        problems.append("trailer reserved bits set")
+    crc = tau_frame_crc(words)
+    if trailer["crc"] != crc:
+        problems.append(f"CRC 0x{trailer['crc']:08x}, computed 0x{crc:08x}")
+
+    # TAU WORDS
+    count = header["taus"]
+    if count > TAU_SLOTS:
+        problems.append(f"tau count {count} > {TAU_SLOTS}")
+        count = TAU_SLOTS
+    taus = []
+    for index, word in enumerate(words[1:1 + TAU_SLOTS]):
+        if index >= count:
+            if word:
+                problems.append(f"idle tau slot {index + 1} is 0x{word:016x}")
+            continue
+        fields = tau_word_fields(word)
+        taus.append(fields)
+        if not fields["prongs"]:
+            problems.append(f"tau slot {index + 1} has no prong")
+        if not -720 <= fields["phi"] < 720:
+            problems.append(f"tau slot {index + 1} phi {fields['phi']} outside [-720, 720)")
+        if fields["mode"] != tau_mode(fields["prongs"], fields["strips"]):
+            problems.append(f"tau slot {index + 1} mode {fields['mode']} with {fields['prongs']} prongs and "
+                            f"{fields['strips']} strips")
+
+        # Below every saturation and clamp the charge is a sum of prongs of charge one
+        prongs, charge = fields["prongs"], fields["charge"]
+        if prongs < 7 and -4 < charge < 3 and (abs(charge) > prongs or (prongs - charge) % 2):
+            problems.append(f"tau slot {index + 1} charge {charge} from {prongs} prongs")
+
+    # COUNTS
+    isolated = sum(tau["isolated"] for tau in taus)
+    if header["isolated"] != isolated:
+        problems.append(f"isolated count {header['isolated']}, {isolated} tau words isolated")
+    if header["lost_seed"] != int(trailer["lost_seeds"] > 0):
+        problems.append(f"lost-seed flag {header['lost_seed']} with {trailer['lost_seeds']} lost seeds")
+    if trailer["lost_seeds"] and count != TAU_SLOTS:
+        problems.append(f"{trailer['lost_seeds']} lost seeds with only {count} taus")
+    if header["emitted"] > SLOTS:
+        problems.append(f"PUPPI emitted {header['emitted']} > {SLOTS}")
+    members = sum(tau["prongs"] + tau["strips"] for tau in taus)
+    if members > header["emitted"]:
+        problems.append(f"{members} signal members in the taus, PUPPI emitted {header['emitted']}")
+    positions = [(tau["eta"], tau["phi"]) for tau in taus]
+    if len(set(positions)) != len(positions):
+        problems.append("two taus share a seed position")
+    return problems
+
+
+def tau_config_problems(words, config):
+    """Rules of a tau frame that need the event's tau settings: seed threshold, seed spacing and isolation."""
+    problems = []
+    count = min(tau_header_fields(words[0])["taus"], TAU_SLOTS)
+    taus = [tau_word_fields(word) for word in words[1:1 + count]]
+    threshold, signal, rel_iso = (config[name] for name in TAU_CONFIG_FIELDS)
+    for index, tau in enumerate(taus):
+        if tau["pt"] < threshold:
+            problems.append(f"tau slot {index + 1} pt {tau['pt']} below the seed threshold {threshold}")
+        isolated = tau["iso"] * 256 <= tau["pt"] * rel_iso
+        if tau["isolated"] != int(isolated):
+            problems.append(f"tau slot {index + 1} (pt {tau['pt']}, iso {tau['iso']}) has isolated bit "
+                            f"{tau['isolated']} at rel_iso {rel_iso}")
+        for earlier, other in enumerate(taus[:index]):
+            if tau_dr2((tau["eta"], tau["phi"]), (other["eta"], other["phi"])) <= signal:
+                problems.append(f"tau slot {index + 1} seeded in the signal cone of tau slot {earlier + 1}")
+    return problems
+
+
 def lane_frame_problems(words, lane):
-    return jet_frame_problems(words) if lane is JET else frame_problems(words, lane)
+    if lane is JET:
+        return jet_frame_problems(words)
+    if lane is TAU:
+        return tau_frame_problems(words)
+    return frame_problems(words, lane)
 
 
 # SEGMENT CHECKS
@@ -519,18 +674,26 @@ def check_pairing(segment, result, errors):
                 errors(f"PUPPI header 0x{header:016x} and main header 0x{other:016x} of phase 0 {phase0} "
                        "differ in crossing, built count or flags")
 
-    # The jet header takes its fields from the PUPPI frame, or from the main frame when the PUPPI frame was dropped
-    for phase0, (event, words) in paired_frames(segment, result, JET).items():
-        header = words[0]
-        if phase0 in pup:
-            other, mask, label = pup[phase0][1][0], JET_SHARED_HEADER, "PUPPI"
-        elif phase0 in main:
-            other, mask, label = main[phase0][1][0], JET_SHARED_HEADER & SHARED_HEADER, "main"
-        else:
-            continue
-        if header & mask != other & mask:
-            errors(f"jet header 0x{header:016x} and {label} header 0x{other:016x} of phase 0 {phase0} "
-                   "differ in crossing, PUPPI emitted count or flags")
+    # The jet and tau headers take their fields from the PUPPI frame, or from the main frame when the PUPPI frame
+    # was dropped
+    for lane in (JET, TAU):
+        name = lane.label.split()[0]
+        for phase0, (event, words) in paired_frames(segment, result, lane).items():
+            header = words[0]
+            if phase0 in pup:
+                other, mask, label = pup[phase0][1][0], JET_SHARED_HEADER, "PUPPI"
+            elif phase0 in main:
+                other, mask, label = main[phase0][1][0], JET_SHARED_HEADER & SHARED_HEADER, "main"
+            else:
+                continue
+            if header & mask != other & mask:
+                errors(f"{name} header 0x{header:016x} and {label} header 0x{other:016x} of phase 0 {phase0} "
+                       "differ in crossing, PUPPI emitted count or flags")
+
+    # The tau words against the settings their event ran with
+    for phase0, (event, words) in paired_frames(segment, result, TAU).items():
+        for problem in tau_config_problems(words, event.config):
+            errors(f"tau frame of phase 0 {phase0}: {problem}")
 
 
 def check_jet_textbook(segment, result, errors):
@@ -567,18 +730,58 @@ def check_jet_textbook(segment, result, errors):
     return checked
 
 
-def check_lanes(segment, result, final, out_ready, pup_ready, errors, jet_ready=True):
+def check_tau_textbook(segment, result, errors):
+    """Every event's taus against the independent NumPy loop, as check_jet_textbook does for the jets.
+
+    An observed tau frame is checked on its own words, over the observed
+    PUPPI slots and against the observed PUPPI header where the PUPPI frame
+    was written, else over the model's slots. An event whose tau frame was
+    dropped or not decided is checked on the frame the model builds from its
+    taus, so the loop runs on every event of the segment.
+    """
+    try:
+        from gpf_model import tau_textbook
+        from gpf_model.taus import build_tau_frame
+    except ImportError as error:
+        errors(f"textbook tau check cannot run: {error}")
+        return 0
+    pup = paired_frames(segment, result, PUP)
+    taus = paired_frames(segment, result, TAU)
+    checked = 0
+    for event in result.events:
+        if event.phase0 in pup:
+            pup_words = pup[event.phase0][1]
+            slots, emitted = pup_words[1:1 + SLOTS], min(header_fields(pup_words[0])["emitted"], SLOTS)
+            pup_header = pup_words[0]
+        else:
+            slots, emitted, pup_header = event.pup_emitted_words, event.pup_emitted, None
+        if event.phase0 in taus:
+            words, where = taus[event.phase0][1], "tau frame"
+        else:
+            words = build_tau_frame(event.bx, event.tau, event.pup_emitted, event.flags, event.vtx_missing, False,
+                                    event.halo_flags)
+            where = "model taus"
+        settings = tau_textbook.settings_of(event.config)
+        checked += 1
+        for problem in tau_textbook.check_tau_frame(words, slots, emitted, settings, pup_header):
+            errors(f"{where} of phase 0 {event.phase0} against the textbook loop: {problem}")
+    return checked
+
+
+def check_lanes(segment, result, final, out_ready, pup_ready, errors, jet_ready=True, tau_ready=True):
     """Every lane against the model and each other.
 
-    The report is the main lane's, with the PUPPI lane's figures under pup_
-    and the jet lane's under jet_.
+    The report is the main lane's, with the PUPPI lane's figures under pup_,
+    the jet lane's under jet_ and the tau lane's under tau_.
     """
     report = check_segment(segment, result, final, out_ready, errors, OUT)
     pup_report = check_segment(segment, result, final, pup_ready, errors, PUP)
     jet_report = check_segment(segment, result, final, jet_ready, errors, JET)
+    tau_report = check_segment(segment, result, final, tau_ready, errors, TAU)
     check_pairing(segment, result, errors)
     report["textbook_events"] = check_jet_textbook(segment, result, errors)
-    for prefix, lane_report in (("pup", pup_report), ("jet", jet_report)):
+    report["tau_textbook_events"] = check_tau_textbook(segment, result, errors)
+    for prefix, lane_report in (("pup", pup_report), ("jet", jet_report), ("tau", tau_report)):
         for key in ("frames", "dropped", "latency", "cadence"):
             report[f"{prefix}_{key}"] = lane_report[key]
         report[f"{prefix}_stalls"] = lane_report["out_stalls"]
@@ -701,7 +904,7 @@ def class_of(pid):
 
 
 def observed_frames(segment, lane=OUT):
-    """Complete frames carried by the lane (OUT, PUP or JET) in one segment, as word lists."""
+    """Complete frames carried by the lane (OUT, PUP, JET or TAU) in one segment, as word lists."""
     problems = []
     frames, _ = split_frames(lane.transfers(segment), problems.append, False, lane.frame_words)
     return [[data for _, data in frame] for frame in frames]

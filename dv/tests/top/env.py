@@ -18,7 +18,7 @@ from .stimulus import LINKS
 FRAME_WORDS = 48
 LATENCY_LIMIT = 320
 SIDES = ("minus", "plus")
-LANE_PREFIXES = ("out", "pup", "jet")
+LANE_PREFIXES = ("out", "pup", "jet", "tau")
 
 
 class LinkBus(AxiStreamBus):
@@ -122,26 +122,29 @@ class Segment:
     pup_stalls: int = 0
     jet: list = field(default_factory=list)  # jet lane, (cycle, data, last)
     jet_stalls: int = 0
+    tau: list = field(default_factory=list)  # tau lane, (cycle, data, last)
+    tau_stalls: int = 0
     # Exchange groups in every cycle that is not all zero, as (cycle, active, bx, lanes)
     halo_in: dict = field(default_factory=lambda: {side: [] for side in SIDES})
     halo_out: list = field(default_factory=list)
 
 
 class TopEnv:
-    """Drives the links and the APB port of gpf_top and checks the three output lanes against the model.
+    """Drives the links and the APB port of gpf_top and checks the four output lanes against the model.
 
     Every segment (the time between two resets) keeps what the ports showed:
-    segment.out, segment.pup and segment.jet hold the (cycle, data, last)
-    transfers of the main, the PUPPI and the jet lane, and segment.out_stalls,
-    segment.pup_stalls and segment.jet_stalls the cycles in which a word was
-    held back. finish() runs the model on each segment and appends its Result
-    to env.results. There result.frames, result.pup_frames and
-    result.jet_frames are the frames each lane writes, and every event of
-    result.events carries all three lanes: words, emitted, suppressed,
-    truncated and dropped for the main lane, the same with the pup_ prefix for
-    the PUPPI lane, and jet, jet_words, jet_dropped and jet_decided for the jet
-    lane. env.frames(checks.JET) gives the observed jet frames with their
-    header cycles, and checks.frames_by_bx(segment, checks.JET) by crossing.
+    segment.out, segment.pup, segment.jet and segment.tau hold the (cycle,
+    data, last) transfers of the main, the PUPPI, the jet and the tau lane,
+    and segment.out_stalls and the other <lane>_stalls the cycles in which a
+    word was held back. finish() runs the model on each segment and appends
+    its Result to env.results. There result.frames, result.pup_frames,
+    result.jet_frames and result.tau_frames are the frames each lane writes,
+    and every event of result.events carries all four lanes: words, emitted,
+    suppressed, truncated and dropped for the main lane, the same with the
+    pup_ prefix for the PUPPI lane, jet, jet_words, jet_dropped and
+    jet_decided for the jet lane, and the same with the tau_ prefix for the
+    tau lane. env.frames(checks.TAU) gives the observed tau frames with their
+    header cycles, and checks.frames_by_bx(segment, checks.TAU) by crossing.
 
     The two exchange input groups are driven from plan_halo and are all zero
     otherwise. segment.halo_in and segment.halo_out keep every cycle in which
@@ -163,6 +166,8 @@ class TopEnv:
         self.pup_paused = False  # a pause was set on the PUPPI lane at some time
         self.jet_pause = None
         self.jet_paused = False
+        self.tau_pause = None
+        self.tau_paused = False
         self.apb_intents = []  # (cycle, write, addr) of accesses placed on an exact cycle
         self.beat_intents = []  # (link, cycle) of beats that must transfer in exactly that cycle
         self.results = []  # model result per segment, filled by finish
@@ -183,6 +188,9 @@ class TopEnv:
         self.jet_bus = OutBus.from_prefix(dut, "jet")
         self.jet_sink = AxiStreamSink(self.jet_bus, dut.clk_i, reset=None)
         self.jet_sink.log.setLevel(logging.WARNING)
+        self.tau_bus = OutBus.from_prefix(dut, "tau")
+        self.tau_sink = AxiStreamSink(self.tau_bus, dut.clk_i, reset=None)
+        self.tau_sink.log.setLevel(logging.WARNING)
 
         apb_bus = ApbBus(
             dut,
@@ -339,6 +347,14 @@ class TopEnv:
         else:
             self.jet_paused = True
 
+    def set_tau_pause(self, pause):
+        """As set_pup_pause for the tau lane."""
+        self.tau_pause = pause
+        if pause is None:
+            self.tau_sink.pause = False
+        else:
+            self.tau_paused = True
+
     # MONITORS
 
     async def _count(self):
@@ -356,7 +372,7 @@ class TopEnv:
         link_handles = [(link.bus.tdata, link.bus.tvalid, link.tready, link.bus.tlast, link.bus.tuser)
                         for link in self.links]
         lanes = [("out", self.out_bus, "output word"), ("pup", self.pup_bus, "PUPPI word"),
-                 ("jet", self.jet_bus, "jet word")]
+                 ("jet", self.jet_bus, "jet word"), ("tau", self.tau_bus, "tau word")]
         apb = self.apb_bus
         previous = {prefix: None for prefix, _, _ in lanes}
         while True:
@@ -448,18 +464,21 @@ class TopEnv:
                 self.pup_sink.pause = bool(self.pup_pause(edge + 1))
             if self.jet_pause is not None:
                 self.jet_sink.pause = bool(self.jet_pause(edge + 1))
+            if self.tau_pause is not None:
+                self.tau_sink.pause = bool(self.tau_pause(edge + 1))
 
     # END OF TEST
 
     async def drain(self, quiet=FRAME_WORDS * 3):
         """Wait until every planned beat is sent and every lane has carried nothing for quiet cycles."""
         # Three more events start on misses before the lock drops, and each sends its frames
-        last_word = max(LATENCY_LIMIT + FRAME_WORDS, checks.JET_LATENCY + checks.JET_FRAME_WORDS)
+        last_word = max(LATENCY_LIMIT + FRAME_WORDS, checks.JET_LATENCY + checks.JET_FRAME_WORDS,
+                        checks.TAU_LATENCY + checks.TAU_FRAME_WORDS)
         await self.wait_cycle(self.last_planned() + 4 * FRAME_WORDS + last_word)
         while True:
             lanes = [getattr(self.segment, prefix) for prefix in LANE_PREFIXES]
             last_out = max([transfers[-1][0] for transfers in lanes if transfers] + [0])
-            valid = any(int(bus.tvalid.value) for bus in (self.out_bus, self.pup_bus, self.jet_bus))
+            valid = any(int(bus.tvalid.value) for bus in (self.out_bus, self.pup_bus, self.jet_bus, self.tau_bus))
             if self.cycle - last_out >= quiet and not valid:
                 return
             await FallingEdge(self.dut.clk_i)
@@ -472,7 +491,8 @@ class TopEnv:
             values[name] = await self.read(addr)
         return values
 
-    def trace(self, segment, end_cycle, out_transfers=None, pup_transfers=None, jet_transfers=None):
+    def trace(self, segment, end_cycle, out_transfers=None, pup_transfers=None, jet_transfers=None,
+              tau_transfers=None):
         from gpf_model import Trace
         from gpf_model.halo import HaloBeat
 
@@ -486,18 +506,21 @@ class TopEnv:
             out_transfers=out_transfers,
             pup_transfers=pup_transfers,
             jet_transfers=jet_transfers,
+            tau_transfers=tau_transfers,
             end_cycle=end_cycle,
             halo_in=halo_in,
         )
 
-    def run_model(self, segment, end_cycle, lane_always_ready, pup_always_ready=True, jet_always_ready=True):
+    def run_model(self, segment, end_cycle, lane_always_ready, pup_always_ready=True, jet_always_ready=True,
+                  tau_always_ready=True):
         """Model run of one segment, each lane on nominal transfers when always ready, else on its observed ones."""
         from gpf_model import Model
 
         out_transfers = None if lane_always_ready else [cycle for cycle, _, _ in segment.out]
         pup_transfers = None if pup_always_ready else [cycle for cycle, _, _ in segment.pup]
         jet_transfers = None if jet_always_ready else [cycle for cycle, _, _ in segment.jet]
-        trace = self.trace(segment, end_cycle, out_transfers, pup_transfers, jet_transfers)
+        tau_transfers = None if tau_always_ready else [cycle for cycle, _, _ in segment.tau]
+        trace = self.trace(segment, end_cycle, out_transfers, pup_transfers, jet_transfers, tau_transfers)
         if os.environ.get("GPF_TRACE_DIR"):
             self.dump(trace, segment)
         return Model().run(trace)
@@ -507,19 +530,20 @@ class TopEnv:
         folder = Path(os.environ["GPF_TRACE_DIR"])
         folder.mkdir(parents=True, exist_ok=True)
         index = self.segments.index(segment)
-        record = dict(vars(trace), out=segment.out, pup=segment.pup, jet=segment.jet, observed_apb=segment.apb,
+        record = dict(vars(trace), out=segment.out, pup=segment.pup, jet=segment.jet, tau=segment.tau,
+                      observed_apb=segment.apb,
                       halo_in=segment.halo_in, halo_out=segment.halo_out)
         (folder / f"{self.name}_{index}.json").write_text(json.dumps(record))
 
     async def finish(self, lane_always_ready=True, min_frames=1):
         """Drain, read the counters and check every segment and every lane against the model.
 
-        lane_always_ready describes the main lane. The PUPPI and the jet lane
-        count as always ready unless set_pup_pause or set_jet_pause was given
-        a pause. min_frames is what the stimulus is built to produce in the
-        final segment on the main lane, and on the PUPPI and the jet lane too
-        while they are always ready, so that a test which silently sends
-        nothing fails.
+        lane_always_ready describes the main lane. The PUPPI, the jet and the
+        tau lane count as always ready unless set_pup_pause, set_jet_pause or
+        set_tau_pause was given a pause. min_frames is what the stimulus is
+        built to produce in the final segment on the main lane, and on every
+        other lane too while it is always ready, so that a test which silently
+        sends nothing fails.
         """
         await self.drain()
         readback = await self.read_all()
@@ -545,9 +569,10 @@ class TopEnv:
             ready = lane_always_ready and segment.out_stalls == 0
             pup_ready = not self.pup_paused and segment.pup_stalls == 0
             jet_ready = not self.jet_paused and segment.jet_stalls == 0
-            result = self.run_model(segment, segment.end_cycle, ready, pup_ready, jet_ready)
+            tau_ready = not self.tau_paused and segment.tau_stalls == 0
+            result = self.run_model(segment, segment.end_cycle, ready, pup_ready, jet_ready, tau_ready)
             report = checks.check_lanes(segment, result, final, ready, pup_ready, errors=self._error,
-                                        jet_ready=jet_ready)
+                                        jet_ready=jet_ready, tau_ready=tau_ready)
             checks.check_apb(segment, result, errors=self._error)
             checks.check_halo(segment, result, errors=self._error)
             self.log.info("model counters (segment %d): %s", index,
@@ -567,11 +592,15 @@ class TopEnv:
         if not self.jet_paused and final_report["jet_frames"] < min_frames:
             self._error(f"{final_report['jet_frames']} jet frames in the final segment, the stimulus should "
                         f"give at least {min_frames}")
+        if not self.tau_paused and final_report["tau_frames"] < min_frames:
+            self._error(f"{final_report['tau_frames']} tau frames in the final segment, the stimulus should "
+                        f"give at least {min_frames}")
         self.log.info(
             "MEASURE test=%s segments=%d events=%d frames=%d frames_dropped=%d latency_cycles=%s cadence_cycles=%s "
             "out_stalls=%d lock_lost=%d cycles=%d pup_frames=%d pup_frames_dropped=%d pup_latency_cycles=%s "
             "pup_stalls=%d jet_frames=%d jet_frames_dropped=%d jet_latency_cycles=%s jet_stalls=%d "
-            "textbook_events=%d",
+            "textbook_events=%d tau_frames=%d tau_frames_dropped=%d tau_latency_cycles=%s tau_stalls=%d "
+            "tau_textbook_events=%d",
             self.name, len(summary), sum(r["events"] for r in summary), sum(r["frames"] for r in summary),
             sum(r["dropped"] for r in summary), final_report["latency"], final_report["cadence"],
             sum(r["out_stalls"] for r in summary), final_report["lock_lost"], self.cycle,
@@ -580,6 +609,9 @@ class TopEnv:
             sum(r["jet_frames"] for r in summary), sum(r["jet_dropped"] for r in summary),
             final_report["jet_latency"], sum(r["jet_stalls"] for r in summary),
             sum(r["textbook_events"] for r in summary),
+            sum(r["tau_frames"] for r in summary), sum(r["tau_dropped"] for r in summary),
+            final_report["tau_latency"], sum(r["tau_stalls"] for r in summary),
+            sum(r["tau_textbook_events"] for r in summary),
         )
         if self.errors:
             raise AssertionError(f"{len(self.errors)} check(s) failed, first: {self.errors[0]}")

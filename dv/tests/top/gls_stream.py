@@ -19,7 +19,7 @@ LINKS = ["trk", "had", "em", "mu"]
 HALO_SIDES = ["minus", "plus"]
 # The exchange output group has no handshake, so every one of its bits is a control output here
 HALO_OUTPUTS = ["halo_active_o", "halo_bx_o"] + [f"halo_{link}_{kind}_o" for link in LINKS for kind in ("valid", "data")]
-LANES = ["out", "pup", "jet"]  # the main, the PUPPI and the jet lane
+LANES = ["out", "pup", "jet", "tau"]  # the main, the PUPPI, the jet and the tau lane
 CONTROL_OUTPUTS = ["trk_tready_o", "had_tready_o", "em_tready_o", "mu_tready_o", "pready_o", "pslverr_o"]
 CONTROL_OUTPUTS += [f"{lane}_{port}" for lane in LANES for port in ("tvalid_o", "tlast_o")] + HALO_OUTPUTS
 RESET_CYCLES = 4
@@ -97,9 +97,9 @@ async def report_progress(dut, env):
 async def full_occupancy_gate_level(dut):
     """Full capacity on every link, events back to back with random lags, every lane always ready.
 
-    The environment of the top-level tests checks every frame of the three
-    lanes bit-exact against the model, with its CRC, the jets against the
-    textbook loop, and the counters.
+    The environment of the top-level tests checks every frame of the four
+    lanes bit-exact against the model, with its CRC, the jets and the taus
+    against their textbook loops, and the counters.
     """
     begin = time.monotonic()
     env = await start(dut, "full_occupancy_gate_level", EVENTS + 1)

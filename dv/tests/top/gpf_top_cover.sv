@@ -20,10 +20,17 @@ module gpf_top_cover
     input logic             jet_tready_i,
     input logic             jet_tlast_o,
 
-    input logic psel_i,
-    input logic penable_i,
-    input logic pwrite_i,
-    input logic pslverr_o,
+    input logic [WordW-1:0] tau_tdata_o,
+    input logic             tau_tvalid_o,
+    input logic             tau_tready_i,
+    input logic             tau_tlast_o,
+
+    input logic        psel_i,
+    input logic        penable_i,
+    input logic        pwrite_i,
+    input logic        pslverr_o,
+    input logic [11:0] paddr_i,
+    input logic [31:0] prdata_o,
 
     input logic [NumLinks-1:0] hdr_valid,
     input logic                locked,
@@ -153,8 +160,8 @@ module gpf_top_cover
   logic decision_at_limit;
   logic decision_past_limit;
 
-  assign decision_at_limit   = u_framer.decide && int'(u_framer.backlog_q) == FrameWords;
-  assign decision_past_limit = u_framer.decide && int'(u_framer.backlog_q) == FrameWords + 1;
+  assign decision_at_limit   = u_framer.decide && int'(u_framer.u_out.backlog_q) == FrameWords;
+  assign decision_past_limit = u_framer.decide && int'(u_framer.u_out.backlog_q) == FrameWords + 1;
 
   `GPF_COVER(FrameDropped, frame_cnt.frame_dropped)
   `GPF_COVER(FrameWrittenWithBufferAtLimit, decision_at_limit)
@@ -249,6 +256,65 @@ module gpf_top_cover
   `GPF_COVER(MhtFoldNone, jet_axes_word && !mht_x_negative && jet_tdata_o != '0)
   `GPF_COVER(MhtFoldPlusQuarter, jet_axes_word && mht_x_negative && !mht_y_negative)
   `GPF_COVER(MhtFoldMinusQuarter, jet_axes_word && mht_x_negative && mht_y_negative)
+
+  // TAU LANE
+  localparam logic [11:0] TauDroppedAddr = 12'h378;  // TAU_FRAMES_DROPPED
+  localparam logic signed [TauFieldW-1:0] ChargeHigh = {1'b0, {(TauFieldW - 1) {1'b1}}};
+  localparam logic signed [TauFieldW-1:0] ChargeLow = {1'b1, {(TauFieldW - 1) {1'b0}}};
+
+  logic                                    tau_transfer;
+  logic        [$clog2(TauFrameWords)-1:0] tau_word_q;
+  logic                                    tau_header_word;
+  logic                                    tau_slot_word;
+  tau_header_t                             tau_header;
+  tau_word_t                               tau_word;
+  logic                                    charge_parity_differs;
+  logic                                    tau_drop_read;
+
+  assign tau_transfer = tau_tvalid_o && tau_tready_i;
+  assign tau_header_word = tau_transfer && tau_word_q == '0;
+  assign tau_slot_word = tau_transfer && tau_word_q != '0 && int'(tau_word_q) <= NumTaus
+      && tau_tdata_o != '0;
+  assign tau_header = tau_header_t'(tau_tdata_o);
+  assign tau_word = tau_word_t'(tau_tdata_o);
+  assign charge_parity_differs = tau_word.prongs[0] != tau_word.charge[0];
+  assign tau_drop_read = psel_i && penable_i && !pwrite_i && paddr_i == TauDroppedAddr
+      && prdata_o != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tau_word_q <= '0;
+    end else if (tau_transfer) begin
+      tau_word_q <= tau_tlast_o ? '0 : tau_word_q + 1'b1;
+    end
+  end
+
+  `GPF_COVER(TauFrameWithoutTaus, tau_header_word && tau_header.taus == '0)
+  `GPF_COVER(TauFrameWithOneTau, tau_header_word && int'(tau_header.taus) == 1)
+  `GPF_COVER(TauFrameWithAllTaus, tau_header_word && int'(tau_header.taus) == NumTaus)
+  `GPF_COVER(TauLostSeed, tau_header_word && tau_header.lost_seed)
+  `GPF_COVER(TauFrameFlaggedAfterDrop, tau_header_word && tau_header.dropped)
+  `GPF_COVER(TauFramesDroppedRead, tau_drop_read)
+  `GPF_COVER(TauOneProng, tau_slot_word && tau_word.mode == TauModeOneProng)
+  `GPF_COVER(TauOneProngStrip, tau_slot_word && tau_word.mode == TauModeOneProngStrip)
+  `GPF_COVER(TauThreeProngs, tau_slot_word && tau_word.mode == TauModeThreeProng)
+  `GPF_COVER(TauOtherMode, tau_slot_word && tau_word.mode == TauModeOther)
+  `GPF_COVER(TauIsolated, tau_slot_word && tau_word.isolated)
+  `GPF_COVER(TauNotIsolated, tau_slot_word && !tau_word.isolated)
+
+  // A field at its limit may also be an exact value
+  `GPF_COVER(TauPtSaturated, tau_slot_word && tau_word.pt == '1)
+  `GPF_COVER(TauIsoSaturated, tau_slot_word && tau_word.iso == '1)
+  `GPF_COVER(TauProngsSaturated, tau_slot_word && tau_word.prongs == '1)
+  `GPF_COVER(TauStripsSaturated, tau_slot_word && tau_word.strips == '1)
+
+  // Below seven prongs the charge has the parity of the prong count unless it was clamped
+  `GPF_COVER(
+      TauChargeClampedHigh,
+      tau_slot_word && tau_word.prongs != '1 && tau_word.charge == ChargeHigh && charge_parity_differs)
+  `GPF_COVER(
+      TauChargeClampedLow,
+      tau_slot_word && tau_word.prongs != '1 && tau_word.charge == ChargeLow && charge_parity_differs)
 
   // STREAM SELECTIONS
   logic [NumLanes-1:0] main_kept;

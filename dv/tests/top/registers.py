@@ -36,19 +36,29 @@ REG = {
     "JET_SEED": 0x0C8,
     "JET_CONE": 0x0CC,
     "JET_HT": 0x0D0,
+    "TAU_SEED": 0x0D4,
+    "TAU_CONE": 0x0D8,
+    "TAU_ISO": 0x0DC,
 }
 REG.update({f"PUPPI_MEDIAN{band}": 0x090 + 4 * band for band in range(4)})
 REG.update({f"PUPPI_RMS{band}": 0x0A0 + 4 * band for band in range(4)})
 REG.update({f"HAD_RES{entry}": 0x100 + 4 * entry for entry in range(16)})
 REG.update({f"EM_RES{entry}": 0x140 + 4 * entry for entry in range(16)})
 
-VERSION = 0x00010300
+VERSION = 0x00010400
 
 # Reset value and writable bits of the jet settings
 JET_SETTINGS = {
     "JET_SEED": (20, 0x0000_3FFF),
     "JET_CONE": (8404, 0x0000_FFFF),
     "JET_HT": (120 | 550 << 16, 0x07FF_FFFF),
+}
+
+# Reset value and writable bits of the tau settings
+TAU_SETTINGS = {
+    "TAU_SEED": (20, 0x0000_3FFF),
+    "TAU_CONE": (525 | 8404 << 16, 0xFFFF_FFFF),
+    "TAU_ISO": (64, 0x0000_00FF),
 }
 
 STATUS_LOCKED = 1 << 0
@@ -63,6 +73,7 @@ EVENT_COUNTERS = ("EVENTS", "FRAMES", "FRAMES_DROPPED", "LOCK_LOST", "VERTEX_MIS
 HALO_COUNTERS = ("HALO_MINUS_FLAGGED", "HALO_MINUS_STORED", "HALO_MINUS_DISCARDED", "HALO_PLUS_FLAGGED",
                  "HALO_PLUS_STORED", "HALO_PLUS_DISCARDED", "HALO_SENT", "HALO_LATE")
 JET_COUNTERS = ("JET_FRAMES", "JET_FRAMES_DROPPED", "JET_JETS", "JET_UNCLUSTERED", "JET_LOST_SEEDS")
+TAU_COUNTERS = ("TAU_FRAMES", "TAU_FRAMES_DROPPED", "TAU_TAUS", "TAU_ISOLATED", "TAU_LOST_SEEDS")
 
 COUNTERS = {}
 for link, prefix in enumerate(LINKS):
@@ -74,6 +85,8 @@ for index, name in enumerate(HALO_COUNTERS):
     COUNTERS[name] = 0x340 + 4 * index
 for index, name in enumerate(JET_COUNTERS):
     COUNTERS[name] = 0x360 + 4 * index
+for index, name in enumerate(TAU_COUNTERS):
+    COUNTERS[name] = 0x374 + 4 * index
 
 
 def region_center(eta, phi):
@@ -106,3 +119,15 @@ def jet_cone(dr2):
 
 def jet_ht(threshold, eta):
     return (threshold & 0xFFFF) | (eta & 0x7FF) << 16
+
+
+def tau_seed(threshold):
+    return threshold & 0x3FFF
+
+
+def tau_cone(signal_dr2, iso_dr2):
+    return (signal_dr2 & 0xFFFF) | (iso_dr2 & 0xFFFF) << 16
+
+
+def tau_iso(rel_iso):
+    return rel_iso & 0xFF

@@ -73,7 +73,7 @@ class InstancePorts:
 
     def __dir__(self):
         names = ["clk_i", "rst_ni"] + [f"{link}_{port}" for link in LINKS for port in LINK_PORTS]
-        names += [f"{lane}_{port}" for lane in ("out", "pup", "jet") for port in LANE_PORTS]
+        names += [f"{lane}_{port}" for lane in ("out", "pup", "jet", "tau") for port in LANE_PORTS]
         return names + list(APB_PORTS) + GROUP_PORTS + INPUT_PORTS
 
 
@@ -151,7 +151,8 @@ class Ring:
         problems = []
         for member_name, member in self.members.items():
             own, helper = member.results[0], ring[member_name]
-            if (helper.frames, helper.pup_frames, helper.jet_frames) != (own.frames, own.pup_frames, own.jet_frames):
+            lanes = ("frames", "pup_frames", "jet_frames", "tau_frames")
+            if [getattr(helper, lane) for lane in lanes] != [getattr(own, lane) for lane in lanes]:
                 problems.append(f"{member_name}: ring helper frames differ from the run with the observed groups")
             if helper.halo_out != own.halo_out:
                 problems.append(f"{member_name}: ring helper output group differs from the run with the observed "
@@ -318,17 +319,17 @@ def physics_problems(result, reference, crossings, overfull, observed=None, log=
     exchange. crossings holds the crossing numbers that carry traffic, so that
     the events started on misses after it are not counted, and overfull those
     whose reference content was cut to the link capacity. observed maps a
-    crossing number to the main, PUPPI and jet words seen on the lanes (the
-    jet words None where no jet frame was seen), or is None to compare the
-    model's own frames. Jets are compared where the PUPPI slots agree in
-    order, because the jets follow from the slots alone.
+    crossing number to the main, PUPPI, jet and tau words seen on the lanes
+    (the jet or tau words None where no such frame was seen), or is None to
+    compare the model's own frames. Jets and taus are compared where the
+    PUPPI slots agree in order, because they follow from the slots alone.
     """
     from gpf_model.halo import exchange_hazards
 
     problems = []
     by_bx = {event.bx: event for event in reference.events}
     left_out = Counter()
-    compared = jets_compared = 0
+    compared = jets_compared = taus_compared = 0
     for event in result.events:
         if event.words is None or event.pup_words is None or event.bx not in crossings:
             continue
@@ -346,7 +347,8 @@ def physics_problems(result, reference, crossings, overfull, observed=None, log=
             left_out.update({category(reason) for reason in reasons})
             continue
         compared += 1
-        words = observed.get(event.bx) if observed is not None else (event.words, event.pup_words, event.jet_words)
+        words = observed.get(event.bx) if observed is not None else (event.words, event.pup_words, event.jet_words,
+                                                                     event.tau_words)
         if words is None:
             problems.append(f"crossing {event.bx}: no observed frame")
             continue
@@ -360,8 +362,12 @@ def physics_problems(result, reference, crossings, overfull, observed=None, log=
         jet_compared, jet_problems = jet_physics_problems(event.bx, words[1], words[2], base)
         jets_compared += jet_compared
         problems += jet_problems
+        tau_compared, tau_problems = tau_physics_problems(event.bx, words[1], words[3], base)
+        taus_compared += tau_compared
+        problems += tau_problems
     skipped = sum(1 for event in result.events if event.words is not None and event.bx in crossings) - compared
-    log(f"physics check: {compared} events compared, {jets_compared} of them in their jets, {skipped} left out"
+    log(f"physics check: {compared} events compared, {jets_compared} of them in their jets and {taus_compared} in "
+        f"their taus, {skipped} left out"
         + "".join(f", {count} for {kind}" for kind, count in sorted(left_out.items())))
     if compared == 0:
         problems.append("physics check compared no event")
@@ -380,6 +386,23 @@ def jet_physics_problems(bx, pup_words, jet_words, base):
     return True, []
 
 
+def tau_physics_problems(bx, pup_words, tau_words, base):
+    """Taus and lost seeds of the middle with the exchange against the reference, where the PUPPI slots are the same.
+
+    The header and the CRC carry the exchange flags, so only the tau words
+    and the lost-seed count are compared.
+    """
+    if tau_words is None or base.tau_words is None:
+        return False, []
+    slots = pup_words[1:1 + checks.header_fields(pup_words[0])["emitted"]]
+    if list(slots) != list(base.pup_emitted_words):
+        return False, []
+    last = checks.TAU_FRAME_WORDS - 1
+    if list(tau_words[1:last]) != list(base.tau_words[1:last]) or tau_words[last] & 0xFF != base.tau_words[last] & 0xFF:
+        return True, [f"crossing {bx}: taus with the exchange differ from the reference"]
+    return True, []
+
+
 def category(reason):
     """The kind of a reason given for leaving an event out of the physics check."""
     reason = str(reason)
@@ -395,7 +418,8 @@ def observed_frames(segment):
     main = checks.frames_by_bx(segment, checks.OUT)
     pup = checks.frames_by_bx(segment, checks.PUP)
     jet = checks.frames_by_bx(segment, checks.JET)
-    return {bx: (words, pup[bx], jet.get(bx)) for bx, words in main.items() if bx in pup}
+    tau = checks.frames_by_bx(segment, checks.TAU)
+    return {bx: (words, pup[bx], jet.get(bx), tau.get(bx)) for bx, words in main.items() if bx in pup}
 
 
 def physics_check(ring, stimulus):

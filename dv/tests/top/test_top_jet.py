@@ -1,5 +1,6 @@
 import math
 from collections import Counter
+from dataclasses import replace
 
 import cocotb
 import numpy as np
@@ -939,18 +940,44 @@ LOW_PUP_SETTINGS = {"PUP_SUPPRESS": 1 << 16, "PUP_THR_HADRON": 1, "PUP_THR_ELECT
                     "PUP_THR_NEUTRAL": 1, "PUP_THR_PHOTON": 1}
 
 
+def with_tau(event, decay):
+    """A full event with the objects of a tau event in place of its softest ones, so every slot stays filled.
+
+    The decay's tracks move with the full event's vertex, so its prongs stay
+    on the PV and reach the PUPPI stream.
+    """
+    shift = event.vertex.z0 - decay.vertex.z0
+    for kind in ("tracks", "hadronic", "em"):
+        objects, extra = getattr(event, kind), getattr(decay, kind)
+        if kind == "tracks":
+            extra = [replace(track, z0=max(-2048, min(2047, track.z0 + shift))) for track in extra]
+        softest = sorted(range(len(objects)), key=lambda index: objects[index].pt)
+        for index, obj in zip(softest, extra[:len(objects)]):
+            objects[index] = obj
+    return event
+
+
+def occupancy_events(count):
+    """Full physics events, every other one carrying a hadronic tau decay."""
+    source = generator.Generator("physics")
+    decays = generator.Generator("taus")
+    events = source.physics_run(FIRST_BX, count, full=True)
+    events = [with_tau(event, decays.taus(event.bx, count=1)) if index % 2 else event
+              for index, event in enumerate(events)]
+    return events, generator.random_lags(source.rng, len(events))
+
+
 @cocotb.test()
 async def jet_full_occupancy_1000(dut):
-    """1,000 full physics events back to back with every lane ready: every slot of every link filled, every
-    candidate class on the main lane, one frame per lane every 48 cycles, the main and PUPPI headers at phase 0 plus
-    256 and the jet header at phase 0 plus 364 for every event, the textbook loop on every event and the MHT
-    accuracy over all of them."""
+    """1,000 full physics events back to back, every other one with a hadronic tau decay, with every lane ready:
+    every slot of every link filled, every candidate class on the main lane, one frame per lane every 48 cycles, the
+    main and PUPPI headers at phase 0 plus 256, the jet header at phase 0 plus 364 and the tau header at phase 0 plus
+    381 for every event, the textbook loops of the jets and the taus on every event, every decay mode on the tau lane
+    and the MHT accuracy over all of them."""
     name = "jet_full_occupancy_1000"
     env = await start(dut, name, OCCUPANCY_EVENTS + 1)
     await commit_settings(env, LOW_PUP_SETTINGS)
-    source = generator.Generator("physics")
-    events = source.physics_run(FIRST_BX, OCCUPANCY_EVENTS + 1, full=True)
-    lags = generator.random_lags(source.rng, len(events))
+    events, lags = occupancy_events(OCCUPANCY_EVENTS + 1)
     env.plan(generator.stream(events, max(first_phase0(env), env.cycle + LEAD_IN), lags), exact=True)
     await conclude(env, min_frames=OCCUPANCY_EVENTS)
 
@@ -968,7 +995,9 @@ async def jet_full_occupancy_1000(dut):
     if missing:
         problems.append(f"classes never emitted on the main lane: {missing} (emitted {dict(emitted)})")
 
-    for lane, latency in ((checks.OUT, LATENCY), (checks.PUP, LATENCY), (checks.JET, JET_LATENCY)):
+    lanes = ((checks.OUT, LATENCY), (checks.PUP, LATENCY), (checks.JET, JET_LATENCY),
+             (checks.TAU, checks.TAU_LATENCY))
+    for lane, latency in lanes:
         problems += latency_problems(env, lane, latency, lane.label)
         starts = header_cycles(env, lane)
         gaps = {later - earlier for earlier, later in zip(starts, starts[1:])}
@@ -976,6 +1005,20 @@ async def jet_full_occupancy_1000(dut):
             problems.append(f"{len(starts)} {lane.label}s, headers {sorted(gaps)} cycles apart")
     if len(decided(result)) != len(result.events):
         problems.append(f"{len(result.events) - len(decided(result))} jet decisions fall after the run")
+    undecided = sum(1 for event in result.events if not event.tau_decided)
+    if undecided:
+        problems.append(f"{undecided} tau decisions fall after the run")
+
+    # The tau lane must carry taus, or the run shows nothing of it
+    taus = [checks.tau_word_fields(word) for _, words in env.frames(checks.TAU)
+            for word in words[1:1 + checks.tau_header_fields(words[0])["taus"]]]
+    modes = Counter(tau["mode"] for tau in taus)
+    isolated = sum(tau["isolated"] for tau in taus)
+    if not taus or not isolated or isolated == len(taus):
+        problems.append(f"{len(taus)} taus on the tau lane, {isolated} of them isolated")
+    unseen = [mode for mode, value in checks.TAU_MODES.items() if not modes[value]]
+    if unseen:
+        problems.append(f"decay modes never on the tau lane: {unseen}")
     for event in result.events:
         problems += [f"phase 0 {event.phase0}: {problem}" for problem in check_jets_against_textbook(event)]
     assert not problems, f"{len(problems)} check(s) failed, first: {problems[0]}"
@@ -984,8 +1027,11 @@ async def jet_full_occupancy_1000(dut):
     dut._log.info("%s", report.text())
     jets = sum(len(event.jet.jets) for event in result.events)
     candidates = sum(event.pup_emitted for event in result.events)
-    dut._log.info("MEASURE test=%s events=%d pup_candidates=%d jets=%d mht_hits=%d mht_misses=%d", name,
-                  len(result.events), candidates, jets, report.hits, report.misses)
+    dut._log.info("MEASURE test=%s events=%d pup_candidates=%d jets=%d mht_hits=%d mht_misses=%d taus=%d "
+                  "isolated_taus=%d tau_modes=%s tau_lost_seeds=%d", name, len(result.events), candidates, jets,
+                  report.hits, report.misses, len(taus), isolated,
+                  "/".join(str(modes[mode]) for mode in checks.TAU_MODES.values()),
+                  sum(checks.tau_trailer_fields(words[-1])["lost_seeds"] for _, words in env.frames(checks.TAU)))
     assert report.ht_misses == 0, f"{report.ht_misses} jet frames with HT other than the float64 sum"
 
 
