@@ -484,3 +484,69 @@ added J1 to J4. The test names are those of the jet lane's top-level tests
        another lane's.
      - ``test_top_jet`` ``main_lane_stalls_jet_unaffected``,
        ``all_lanes_stall``, ``jet_lane_stalls_drop_frames``
+
+Tau candidates
+--------------
+
+The plan for the tau lane was reviewed in the same way before its RTL, with
+the replay delay at 48, which added T1 to T5. The test names are those of the
+tau lane's top-level tests (``test_top_tau``) and its unit test
+(``test_tau_chain``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The confirming event after a reset or a relock holds one h+ of 30 GeV.
+       Seed element 0 takes it and clears at its last slot, but a tau element
+       that loads its seed only when an earlier pass 2 ends has none, so the
+       event builds no tau and nothing flags it.
+     - high
+     - Each tau element has a holding register that its seed element writes
+       at its own last slot. The working seed is the holding register while
+       pass 2's first slot passes the element, and is loaded from it there.
+     - ``test_top_tau`` ``tau_first_events_after_reset_and_relock`` (the first
+       event after a reset and the first after a relock, each with taus)
+   * - T2
+     - With one tau register and the header near its ceiling of P + 416,
+       event k+1's tau 0 is written before the framer has read event k's taus,
+       so taus 0 to 6 of event k are overwritten.
+     - medium
+     - The tau register of the framer has two banks by event parity, as the
+       jet store has.
+     - ``test_top_tau`` ``tau_back_to_back`` (8-tau events back to back and an
+       8-tau event after an empty one), the framer's ``ReadBankHeld``
+       assertion
+   * - T3
+     - The cone stage of a tau element adds the squares, compares with two
+       limits and adds pt into two saturating sums, three dependent carry
+       chains in one 3.125 ns stage.
+     - low
+     - No change to the stage split. The signal and isolation sums are formed
+       beside the compares and selected by them.
+     - ``make pnr BLOCK=gpf_tau_chain`` at both corners
+   * - T4
+     - A tap word is 64 bits, so a word with its valid bit does not fit the
+       64-bit replay macro.
+     - low
+     - The replay store keeps pt, eta, phi and id (40 bits) with the valid
+       bit.
+     - Every top-level test (tau frames bit-exact), ``test_tau_chain``
+   * - T5
+     - A 20-word buffer in flops, a tau register of 512 flops and a 64-bit CRC
+       take about 6,000 cells, over the framer's first budget of 4,000.
+     - low
+     - The tau buffer goes on a 64x64 register-file macro, and the framer is
+       budgeted at about 6,000 cells.
+     - ``make synth`` cell count and ``make pnr BLOCK=gpf_tau_framer``
+
+The reviewer also found that the seed always joins its own tau, that the
+replay banks do not conflict for any delay below 96, that the seeds are final
+in time from a delay of 47 and that one multiplier serves every tau. The RTL
+registers the seed hand-over, which puts the delay at 49.
