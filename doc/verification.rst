@@ -548,6 +548,84 @@ The ring (``test_top_ring``) also compares the jets and sums of the middle
 instance with the reference wherever its PUPPI slots are the same as the
 reference's.
 
+Tau lane tests
+--------------
+
+The cases of ``test_top_tau.py`` build link events whose PUPPI candidates
+land where a case needs them. With the settings of the directed cases nothing
+links and every neutral weighs 256, so charged hadrons come from vertex
+tracks, photons from EM clusters and neutral hadrons from hadronic clusters,
+each at its own pt and position. ``test_tau_case_on_model`` runs each directed
+case on the model alone and checks that the model reaches the situation the
+case is written for, so a stimulus that drifts off its case fails without the
+RTL. Every case also compares the model's taus with the independent NumPy
+loop of ``tau_textbook.py`` on every event, and every top-level test checks
+the tau lane bit for bit, with the CRC by zlib and the header at phase 0 plus
+381 while the lane is ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it exercises
+   * - ``tau_photon_above_seed``
+     - A photon of higher pt than its seed inside the signal cone, which only
+       pass 2 can give to the tau
+   * - ``tau_blocked_hadron``
+     - A charged hadron over the threshold inside the signal cone of an
+       earlier seed, blocked and taken into that seed's signal
+   * - ``tau_shared_isolation``
+     - A slot taken by one tau inside the isolation cone of another, and two
+       taus whose isolation cones overlap
+   * - ``tau_cone_limits``
+     - ``TAU_CONE`` at 625 and 4225 with slots exactly on each limit and one
+       unit outside each
+   * - ``tau_nine_seeds``
+     - Nine separated seed candidates, the lost-seed flag and count, and the
+       ninth counted in the isolation of its neighbours
+   * - ``tau_no_seed_candidate``
+     - No charged hadron over the threshold, so a frame without taus
+   * - ``tau_muon_and_neutral_in_signal_cone``
+     - A muon and a neutral hadron inside a signal cone, which count in the
+       isolation only
+   * - ``tau_across_phi_pi``
+     - A region centred at phi = pi with a tau whose signal cone spans it
+   * - ``tau_saturation``
+     - pt past 65535, isolation past 8191, prongs and strips past 7 and the
+       charge clamped at both ends
+   * - ``tau_isolation_at_cut``
+     - Isolation exactly at the relative cut (isolated) and one step past it
+   * - ``tau_back_to_back``
+     - 8-tau events back to back and an 8-tau event after an empty one
+       (review T2)
+   * - ``tau_first_events_after_reset_and_relock``
+     - The first event after a reset and the first after a loss and regain of
+       lock, each with taus (review T1)
+   * - ``tau_settings_commit_mid_run``
+     - The tau settings committed under traffic while two events are in the
+       two passes, tokens inside an event and in a phase-0 cycle, shadow
+       writes refused while ``COMMIT_BUSY`` is 1, and a write at phase 0 plus
+       255 of the token's event taking effect with the next commit
+   * - ``taus_from_dropped_pup_frames``
+     - PUPPI frames dropped by stalls, whose tau frames are still written with
+       their taus
+   * - ``tau_lane_stalls_drop_frames``
+     - Stalls on the tau lane alone, one decision with exactly 10 words
+       waiting (written) and one with 11 (dropped)
+   * - ``all_four_lanes_stall``
+     - Different stalls on all four lanes, each lane dropping and counting its
+       own frames
+   * - ``tau_reset_mid_traffic``
+     - Reset during pass 2, then an APB access and a link beat in the first
+       cycle after it
+   * - ``tau_random_initial_state``
+     - Traffic from random initial state (``test_top_tau_xrand``), with the
+       tau settings and counters read in the first cycles
+
+``jet_full_occupancy_1000`` also checks the tau lane on its 1,000 events, with
+the tau header at phase 0 plus 381 on every event.
+
 PUPPI accuracy
 --------------
 
@@ -1159,7 +1237,8 @@ Planned work
 The later hardware work of the requirements follows the PUPPI candidate lane,
 one feature at a time: halo exchange between neighbouring instances, a
 seeded-cone jet and missing-HT stage on the serialized stream, a tau candidate
-builder, and per-region occupancy histograms readable over APB.
+builder, and per-region occupancy histograms readable over APB. All but the
+histograms are built.
 
 Known issues
 ------------
@@ -1478,20 +1557,6 @@ suite.
        unbounded abc pdr proof ``jet_framer_stall`` runs at a 6-word frame.
        One abc pdr run at the full frame passed in 27 min and is not a task
        of ``make formal``.
-   * - Registers without reset that travel with a reset valid
-     - A review of the RTL for unknown start values in a gate-level run
-       found registers without reset that only move with a reset valid
-       bit: the hadronic sums of ``gpf_pf_sums`` (``sum_q``), cleared at
-       an event's first pass by a multiplexer that synthesis can merge into
-       the adder, which is the form that left unknown bits in the jet lane's
-       HT before its sums were reset, the hit and select flags and the track
-       tags of ``gpf_pf_sums``, the write and store lane, set and live flags
-       of ``gpf_puppi_cone``, and the word-store read line of
-       ``gpf_framer``. Every real start value gives the right result, the
-       RTL tests from random initial state pass, and ``make gls`` passes on
-       the netlist of ``make synth``. A reset of each would need new
-       layouts of ``gpf_pf_arbiter``, ``gpf_puppi_cone`` and
-       ``gpf_framer``.
    * - Internal names in the sums test
      - ``test_jet_sums`` reads internal signals to show that the gain waits
        for free multiplier cycles, so it fails if they are renamed.

@@ -11,7 +11,7 @@ from .registers import (COUNTERS, JET_COUNTERS, JET_SETTINGS, REG, STATUS_COMMIT
                         VERSION, region_center)
 from .traffic import commit, first_phase0, random_events, rng_for, run_module, settle, start, wait_not_busy
 
-UNMAPPED = 0x0D4  # first offset after the jet settings
+UNMAPPED = 0x0E0  # first offset after the tau settings
 
 
 def refused_writes(env):
@@ -442,7 +442,7 @@ async def jet_register_map(dut):
     for counter in JET_COUNTERS:
         if not await write_answer(env, COUNTERS[counter], 0x55):
             problems.append(f"write of {counter} not answered with pslverr")
-    for address in (UNMAPPED, COUNTERS[JET_COUNTERS[-1]] + 4):
+    for address in (UNMAPPED, COUNTERS["TAU_LOST_SEEDS"] + 4):
         if not await write_answer(env, address, 0xFFFF_FFFF):
             problems.append(f"write of unmapped 0x{address:03x} not answered with pslverr")
         if (value := await env.read(address)) != 0:
