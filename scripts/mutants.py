@@ -71,6 +71,7 @@ UNIT_TESTS = {
     "rtl/gpf_tau_seeds.sv": "dv/tests/unit/test_tau_chain.py",
     "rtl/gpf_tau_pe.sv": "dv/tests/unit/test_tau_chain.py",
     "rtl/gpf_tau_chain.sv": "dv/tests/unit/test_tau_chain.py",
+    "rtl/gpf_tau_framer.sv": "dv/tests/unit/test_tau_framer.py",
     "rtl/gpf_jet_sums.sv": "dv/tests/unit/test_jet_sums.py",
     "rtl/gpf_jet_cordic.sv": "dv/tests/unit/test_jet_sums.py",
     "rtl/gpf_regs_counters.sv": "dv/tests/unit/test_regs.py",
