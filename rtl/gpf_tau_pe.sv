@@ -303,6 +303,9 @@ module gpf_tau_pe
 `endif
 
   `GPF_ASSERT(TakeNeedsSeed, !take || working_q.valid, clk_i, check_rst_n)
+  `GPF_ASSERT(MarkersInSlot, out_active_q || !(out_first_q || out_last_q || out_valid_q), clk_i,
+              check_rst_n)
+  `GPF_ASSERT(TakenOnlyValid, !taken_o || out_valid_q, clk_i, check_rst_n)
   `GPF_ASSERT(IsolateNeedsSeed, !isolate || working_q.valid, clk_i, check_rst_n)
   `GPF_ASSERT(CloseBeforeNextEvent, !close || !load_event, clk_i, check_rst_n)
   `GPF_ASSERT(HoldingNotOnFirst, !(seed_write_i && load_event), clk_i, check_rst_n)

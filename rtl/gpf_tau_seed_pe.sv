@@ -199,6 +199,8 @@ module gpf_tau_seed_pe
 `endif
 
   `GPF_ASSERT(CompareNeedsSeed, !square_compare_q || seeded_q, clk_i, check_rst_n)
+  `GPF_ASSERT(MarkersInSlot, square_active_q || !(square_first_q || square_last_q), clk_i,
+              check_rst_n)
   `GPF_ASSERT(CloseBeforeNextEvent, !close || !cand_active_i, clk_i, check_rst_n)
   `GPF_ASSERT(SeedOnlyOnClose, close || seed_o == '0, clk_i, check_rst_n)
 
