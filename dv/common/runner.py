@@ -27,6 +27,7 @@ CHECKERS = {
     "gpf_store_slots.sv": REPO / "dv" / "tests" / "checks" / "gpf_store_slots_checks.sv",
     "gpf_tau_seeds.sv": REPO / "dv" / "tests" / "checks" / "gpf_tau_checks.sv",
     "gpf_tau_chain.sv": REPO / "dv" / "tests" / "checks" / "gpf_tau_checks.sv",
+    "gpf_tau_framer.sv": REPO / "dv" / "tests" / "checks" / "gpf_tau_checks.sv",
 }
 
 

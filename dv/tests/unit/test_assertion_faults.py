@@ -5,12 +5,17 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from common import runner
 from common.runner import REPO, run_cocotb, start_clock, watchdog
 from test_cadence import CADENCE, NUM_LINKS, Stimulus, build_front, grid_events, run_front
 from test_jet_chain import directed_and_random  # noqa: F401  cocotb finds it here by name
+from test_tau_chain import TAU_RTL, events_directed_and_random  # noqa: F401  cocotb finds it here by name
+from test_tau_chain import CFG as TAU_CFG
+from test_tau_chain import TAU, TAU_EVT, TAP_EVT
+from test_tau_framer import TIME_ZERO_PLUSARGS
+from test_tau_framer import sources as tau_framer_sources
 from test_regs import REG, arm_reset
 
 HERE = Path(__file__).parent
@@ -19,7 +24,7 @@ REGS_RTL = ["gpf_pkg.sv", "gpf_counter.sv", "gpf_regs_counters.sv", "gpf_regs.sv
 REGS_TESTS = ["shadow_write_after_commit", "event_after_immediate_commit", "status_around_commit"]
 SLOTS_RTL = ["gpf_pkg.sv", "gpf_store_slots.sv"]
 SLOTS_CAPACITY = 4
-JET_RTL = ["gpf_pkg.sv", "gpf_jet_pe.sv", "gpf_jet_chain.sv"]
+JET_RTL = ["gpf_pkg.sv", "gpf_cone_test.sv", "gpf_jet_pe.sv", "gpf_jet_chain.sv"]
 
 # The allocator runs as the top level without a testbench, so its inputs start
 # at zero. A random start could give clk_i and rst_ni high at time 0 and fire
@@ -169,6 +174,205 @@ JET_FAULTS = {
         "assign pt_next = !take ? pt_q : pt_sum[JetPtW] ? PtMax : pt_sum[JetPtW-1:0];",
         "assign pt_next = !take ? pt_q : pt_sum[JetPtW-1:0];",
         ["ShadowJetPt"],
+    ),
+}
+
+
+# Tau faults, each with the check of gpf_tau_checks that must fire on the tau unit test
+TAU_SEEDS_FAULTS = {
+    # Seed PE 0 also hands over when the last PE closes
+    "HandOverOnSchedule": (
+        "rtl/gpf_tau_seeds.sv",
+        "seed_write_o <= pe_close;",
+        "seed_write_o <= pe_close | NumPes'(pe_close[NumPes-1]);",
+    ),
+    # A candidate with an odd eta meets no empty PE, so fewer seeds are made
+    "ShadowSeedValid": (
+        "rtl/gpf_tau_seed_pe.sv",
+        "assign seeding = cand_active_i & cand_seed_i & !seeded_q;",
+        "assign seeding = cand_active_i & cand_seed_i & !seeded_q & !cand_eta_i[0];",
+    ),
+    # A PE hands over the eta at its input in place of its seed's
+    "ShadowSeedPosition": (
+        "rtl/gpf_tau_seed_pe.sv",
+        "seed_o.eta   = seed_eta_q;",
+        "seed_o.eta   = cand_eta_i;",
+    ),
+    # No candidate is blocked, so a later PE seeds inside an earlier signal cone
+    "SeedOutsideEarlierCones": (
+        "rtl/gpf_tau_seed_pe.sv",
+        "assign block = square_compare_q & in_signal;",
+        "assign block = 1'b0;",
+    ),
+    # Pass 2 starts a cycle early
+    "ReplayOnSchedule": (
+        "rtl/gpf_tau_seeds.sv",
+        "wait_q[b]  <= WaitW'(ReplayDelay - 3);",
+        "wait_q[b]  <= WaitW'(ReplayDelay - 4);",
+    ),
+    # The replayed pt is one too high
+    "ReplaySlot": (
+        "rtl/gpf_tau_seeds.sv",
+        "slot_o.pt     <= rd_pt;",
+        "slot_o.pt     <= rd_pt + 1'b1;",
+    ),
+    # Pass 2 takes the settings of the other bank
+    "ConfigWithFirst": (
+        "rtl/gpf_tau_seeds.sv",
+        "if (rd_first_q) cfg_o <= bank_cfg_q[rd_bank_q];",
+        "if (rd_first_q) cfg_o <= bank_cfg_q[!rd_bank_q];",
+    ),
+    # The record gives the tap record of the other bank
+    "RecordTap": (
+        "rtl/gpf_tau_seeds.sv",
+        "evt_o.tap        <= bank_tap_q[rd_bank_q];",
+        "evt_o.tap        <= bank_tap_q[!rd_bank_q];",
+    ),
+    # The seed of PE 0 is not counted
+    "ShadowSeedCount": (
+        "rtl/gpf_tau_seeds.sv",
+        "if (pe_close[0]) seeds_q <= TauNumW'(seed_closing);",
+        "if (pe_close[0]) seeds_q <= '0;",
+    ),
+    # The lost-seed count is not cleared at the next event
+    "ShadowLostSeeds": (
+        "rtl/gpf_tau_seeds.sv",
+        "assign lost_next  = (out_first ? '0 : lost_q) + CountW'(chain_seed[NumPes]);",
+        "assign lost_next  = lost_q + CountW'(chain_seed[NumPes]);",
+    ),
+}
+
+TAU_CHAIN_FAULTS = {
+    # The close of PE 0 is not flagged
+    "CloseOnSchedule": (
+        "rtl/gpf_tau_chain.sv",
+        "tau_close_o <= close_any;",
+        "tau_close_o <= close_any & !pe_close[0];",
+    ),
+    # The index is one too high
+    "CloseIndex": (
+        "rtl/gpf_tau_chain.sv",
+        "if (pe_close[j]) index_merged = index_merged | TauIndexW'(j);",
+        "if (pe_close[j]) index_merged = index_merged | TauIndexW'(j + 1);",
+    ),
+    # The settings come from the port at PE 0's close, which already holds the next event's
+    "CloseSettings": (
+        "rtl/gpf_tau_chain.sv",
+        "cfg_o         <= event_cfg_q;",
+        "cfg_o         <= cfg_i;",
+    ),
+    # The tau output holds the last tau between closes
+    "TauOnlyOnClose": (
+        "rtl/gpf_tau_chain.sv",
+        "tau_o       <= tau_merged;",
+        "tau_o       <= close_any ? tau_merged : tau_o;",
+    ),
+    # No slot at the seed's own position is taken
+    "SeedJoinsOwnTau": (
+        "rtl/gpf_tau_pe.sv",
+        "assign take = square_compare_q & !square_taken_q & (prong | strip) & in_signal;",
+        "assign take = square_compare_q & !square_taken_q & (prong | strip) & in_signal & dr2 != '0;",
+    ),
+    # The record leaves with the first slot at the chain output
+    "RecordOnSchedule": (
+        "rtl/gpf_tau_chain.sv",
+        "evt_valid_o <= out_last;",
+        "evt_valid_o <= out_first;",
+    ),
+    # The record is loaded before PE 0 has moved it on, so it is the event's before
+    "RecordBody": (
+        "rtl/gpf_tau_chain.sv",
+        "if (out_last) evt_o <= closing_evt_q;",
+        "if (out_first) evt_o <= closing_evt_q;",
+    ),
+    # The taken bit lasts one PE only, so a later PE can take the slot again
+    "SignalMembersOnce": (
+        "rtl/gpf_tau_pe.sv",
+        "taken_o      <= square_taken_q | take;",
+        "taken_o      <= take;",
+    ),
+    # An empty holding register leaves the working seed of the event before
+    "ShadowTauValid": (
+        "rtl/gpf_tau_pe.sv",
+        "else if (load_event) working_q <= holding_q;",
+        "else if (load_event && holding_q.valid) working_q <= holding_q;",
+    ),
+    # The tau takes phi of the PE's last slot
+    "ShadowTauSeed": (
+        "rtl/gpf_tau_pe.sv",
+        "tau_o.phi    = working_q.phi;",
+        "tau_o.phi    = slot_o.phi;",
+    ),
+    # The signal pt wraps in place of saturating
+    "ShadowTauPt": (
+        "rtl/gpf_tau_pe.sv",
+        "assign signal_pt = signal_sum[TauPtW] ? PtMax : signal_sum[TauPtW-1:0];",
+        "assign signal_pt = signal_sum[TauPtW-1:0];",
+    ),
+    # An h- member is not counted as a prong
+    "ShadowTauProngs": (
+        "rtl/gpf_tau_pe.sv",
+        "assign prongs_next = prongs_q + TauCountW'(take & prong);",
+        "assign prongs_next = prongs_q + TauCountW'(take & square_id_q == PidHadronPos);",
+    ),
+    # A positron is not a strip
+    "ShadowTauStrips": (
+        "rtl/gpf_tau_pe.sv",
+        "assign strip = square_id_q inside {PidPhoton, PidElectronNeg, PidElectronPos};",
+        "assign strip = square_id_q inside {PidPhoton, PidElectronNeg};",
+    ),
+    # An h- member adds nothing to the charge
+    "ShadowTauCharge": (
+        "rtl/gpf_tau_pe.sv",
+        "else if (take && square_id_q == PidHadronNeg) charge_step = -TauChargeW'(1);",
+        "else if (take && square_id_q == PidHadronNeg) charge_step = '0;",
+    ),
+    # The isolation sum wraps in place of saturating
+    "ShadowTauIso": (
+        "rtl/gpf_tau_pe.sv",
+        "assign iso_pt = iso_sum[IsoSumW-1:TauIsoW] != '0 ? IsoMax : iso_sum[TauIsoW-1:0];",
+        "assign iso_pt = iso_sum[TauIsoW-1:0];",
+    ),
+}
+
+
+# Tau framer faults, each with the check of gpf_tau_checks that must fire on the framer stimulus
+TAU_FRAMER_FAULTS = {
+    # The decision comes a cycle early
+    "DecisionOnSchedule": (
+        "rtl/gpf_tau_framer.sv",
+        "assign decide = strobe_q[DecisionDelay-1];",
+        "assign decide = strobe_q[DecisionDelay-2];",
+    ),
+    # A frame with exactly one frame of words waiting is dropped
+    "WriteByBacklog": (
+        "rtl/gpf_frame_buffer.sv",
+        "assign write_ok = backlog_q <= BacklogW'(FrameWords);",
+        "assign write_ok = backlog_q < BacklogW'(FrameWords);",
+    ),
+    # The isolated count goes to the counters from the other bank
+    "DecisionCounts": (
+        "rtl/gpf_tau_framer.sv",
+        "cnt_q.isolated      <= isolated_count_q[read_bank_q];",
+        "cnt_q.isolated      <= isolated_count_q[!read_bank_q];",
+    ),
+    # The header takes the isolated count of the other bank
+    "LaneHeader": (
+        "rtl/gpf_tau_framer.sv",
+        "header.isolated    = isolated_count_q[read_bank_q];",
+        "header.isolated    = isolated_count_q[!read_bank_q];",
+    ),
+    # Two prongs make the three-prong mode
+    "LaneTauWord": (
+        "rtl/gpf_tau_framer.sv",
+        "else if (tau_i.prongs == 3) close_mode = TauModeThreeProng;",
+        "else if (tau_i.prongs == 2) close_mode = TauModeThreeProng;",
+    ),
+    # The trailer carries the tau count in place of the lost-seed count
+    "LaneTrailer": (
+        "rtl/gpf_tau_framer.sv",
+        "assign trailer_low = {TrailerTag, 16'h0000, 8'(evt_q.lost_seeds)};",
+        "assign trailer_low = {TrailerTag, 16'h0000, 8'(evt_q.seeds)};",
     ),
 }
 
@@ -336,6 +540,74 @@ async def slot_events(dut):
     await RisingEdge(dut.clk_i)
 
 
+# TAU FRAMER STIMULUS
+# Closes and records of random events on the 48-cycle grid, with the lane
+# stalled from a header on for up to two frames, so frames are dropped and
+# some decisions meet exactly one frame of waiting words. Nothing is checked
+# here.
+TAU_FRAMER_EVENTS = 150
+TAU_PES = 8
+TAU_CLOSE_STEP = 3
+TAU_RECORD_DELAY = TAU_CLOSE_STEP * (TAU_PES - 1) + 1
+
+
+def random_tau(rng, valid):
+    if not valid:
+        return 0
+    prongs = rng.choice((1, 1, 2, 3, 3, 4, 9))
+    return TAU.pack(dict(valid=1, iso=rng.randrange(1 << 13), charge=rng.randint(-prongs, prongs),
+                         strips=rng.choice((0, 0, 1, 2, 8)), prongs=prongs, phi=rng.randint(-720, 719),
+                         eta=rng.randint(-2048, 2047), pt=rng.randrange(1 << 16)))
+
+
+@cocotb.test()
+async def tau_framer_events(dut):
+    rng = random.Random(0x7A0)
+    for name in ("tau_i", "tau_index_i", "tau_close_i", "cfg_i", "evt_i", "evt_valid_i"):
+        getattr(dut, name).value = 0
+    dut.tau_tready_i.value = 1
+    await arm_reset(dut)
+    start_clock(dut.clk_i)
+    total = TAU_FRAMER_EVENTS * CADENCE + 200
+    cocotb.start_soon(watchdog(dut.clk_i, total + 100, "tau framer stimulus"))
+    for _ in range(4):
+        await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+
+    stall_until = 0
+    plan = {}
+    for event in range(TAU_FRAMER_EVENTS):
+        base = 20 + event * CADENCE
+        seeds = rng.randrange(TAU_PES + 1)
+        rel_iso = rng.randrange(256)
+        for j in range(TAU_PES):
+            plan[base + TAU_CLOSE_STEP * j] = ("close", j, random_tau(rng, j < seeds), rel_iso)
+        tap = TAP_EVT.pack(dict(bx=rng.randrange(3564), flags=rng.getrandbits(20), vtx_missing=rng.getrandbits(1),
+                                halo=rng.getrandbits(2), emitted=rng.randrange(47)))
+        plan[base + TAU_RECORD_DELAY] = ("record", TAU_EVT.pack(dict(tap=tap, seeds=seeds,
+                                                                     lost_seeds=rng.choice((0, 0, 3)))))
+    for cycle in range(total):
+        await FallingEdge(dut.clk_i)
+        step = plan.get(cycle)
+        dut.tau_close_i.value = 0
+        dut.evt_valid_i.value = 0
+        dut.tau_i.value = 0
+        if step and step[0] == "close":
+            _, index, tau, rel_iso = step
+            dut.tau_close_i.value = 1
+            dut.tau_index_i.value = index
+            dut.tau_i.value = tau
+            if index == 0:
+                dut.cfg_i.value = TAU_CFG.pack(dict(rel_iso=rel_iso))
+        elif step:
+            dut.evt_valid_i.value = 1
+            dut.evt_i.value = step[1]
+        # a stall from a header on, of any length up to two frames
+        if (cycle - 20) % CADENCE == TAU_RECORD_DELAY + 6 and rng.random() < 0.5:
+            stall_until = cycle + rng.randrange(100)
+        dut.tau_tready_i.value = int(cycle >= stall_until)
+
+
 # FAULTED COPIES
 def faulted_copy(folder, fault):
     path, old, new = fault
@@ -492,3 +764,67 @@ def test_jet_shadow_fires_first(tmp_path, capfd, no_coverage, name):
     first = first_failures(tmp_path, capfd, fault, f"jet_{name}", "gpf_jet_chain", JET_RTL,
                            "directed_and_random")
     assert sorted(first) == [f"gpf_jet_chain.u_checks.{check}" for check in checks], first
+
+
+def tau_failures(folder, capfd, fault, name):
+    """Names of every assertion that fails on the tau unit test with the fault."""
+    rtl = faulted_copy(folder, fault)
+    # The run stops at the error limit or ends with the test's own mismatches
+    with pytest.raises(AssertionError):
+        run_cocotb(
+            name=f"faults/tau_{name}",
+            toplevel="tb_tau_chain",
+            test_module="test_assertion_faults",
+            filelist=None,
+            sources=[rtl / Path(file).name for file in TAU_RTL] + [HERE / "tb_tau_chain.sv"],
+            includes=[rtl / "include"],
+            build_args=["-j", "2"],
+            testcase="events_directed_and_random",
+            plusargs=[f"+verilator+error+limit+{ERROR_LIMIT}"],
+        )
+    return {name for _, name in failed_assertions(capfd.readouterr().out)}
+
+
+@pytest.mark.parametrize("check", list(TAU_SEEDS_FAULTS))
+def test_tau_seeds_check_fires(tmp_path, capfd, no_coverage, check):
+    failed = tau_failures(tmp_path, capfd, TAU_SEEDS_FAULTS[check], check)
+    assert f"tb_tau_chain.u_seeds.u_checks.{check}" in failed, sorted(failed)
+
+
+@pytest.mark.parametrize("check", list(TAU_CHAIN_FAULTS))
+def test_tau_chain_check_fires(tmp_path, capfd, no_coverage, check):
+    failed = tau_failures(tmp_path, capfd, TAU_CHAIN_FAULTS[check], check)
+    assert f"tb_tau_chain.u_chain.u_checks.{check}" in failed, sorted(failed)
+
+
+def test_tau_framer_passes_unmodified():
+    run_cocotb(
+        name="tau/faults_tau_framer",
+        toplevel="gpf_tau_framer",
+        test_module="test_assertion_faults",
+        filelist=None,
+        sources=tau_framer_sources(macro=False),
+        build_args=["-j", "2"],
+        testcase="tau_framer_events",
+        plusargs=TIME_ZERO_PLUSARGS,
+    )
+
+
+@pytest.mark.parametrize("check", list(TAU_FRAMER_FAULTS))
+def test_tau_framer_check_fires(tmp_path, capfd, no_coverage, check):
+    rtl = faulted_copy(tmp_path, TAU_FRAMER_FAULTS[check])
+    with pytest.raises(AssertionError):
+        run_cocotb(
+            name=f"faults/tau_framer_{check}",
+            toplevel="gpf_tau_framer",
+            test_module="test_assertion_faults",
+            filelist=None,
+            sources=[rtl / Path(file).name if file.startswith("rtl/") else file
+                     for file in tau_framer_sources(macro=False)],
+            includes=[rtl / "include"],
+            build_args=["-j", "2"],
+            testcase="tau_framer_events",
+            plusargs=[*TIME_ZERO_PLUSARGS, f"+verilator+error+limit+{ERROR_LIMIT}"],
+        )
+    failed = {name for _, name in failed_assertions(capfd.readouterr().out)}
+    assert f"gpf_tau_framer.u_checks.{check}" in failed, sorted(failed)
