@@ -1557,6 +1557,46 @@ suite.
        unbounded abc pdr proof ``jet_framer_stall`` runs at a 6-word frame.
        One abc pdr run at the full frame passed in 27 min and is not a task
        of ``make formal``.
+   * - Tau chain proof is bounded
+     - ``tau_bmc`` checks the seed and tau chains together at 3 elements and
+       6 slots to depth 30, which covers the first event from its first tap
+       slot to the chain's record (29 cycles) and three events started behind
+       it, and no more. It cuts the square registers of the cone tests and
+       assumes that pass 2 sees the far flag and dR2 that pass 1 saw for the
+       same positions, which ``tau_cone`` justifies by proving the cone test
+       equal to the specification's dR2. The replay delay is 12 there, the
+       least the seeds unit accepts at 3 elements, against 49 in the
+       instance. A full proof would need the state of both chains, the
+       replay store and the record banks tied to the harness's table.
+   * - Tau framer stall proof at 2 elements is k-induction
+     - abc pdr did not decide ``tau_framer_stall`` at 2 elements in about 16
+       minutes, so that task and the full-size stall tasks are k-induction
+       at depth 4.
+   * - Second tau bank not needed at the built timing
+     - The plan gave the tau framer two banks (review T2) for a header near
+       P + 416. At the built header of P + 381 the next event's first tau
+       closes at event cycle 399, after the last read of the frame at 384, so
+       a framer with one bank would give the same frames, and no test at the
+       ports can fail on a fault that drops the second bank. The framer's
+       assertions check that a bank is read whole and held while it is read.
+   * - Tau units above the plan's budgets
+     - The layouts give 12,920 cells for ``gpf_tau_seeds`` (plan about
+       8,000, the eight cone tests take about 6,000), 18,408 for
+       ``gpf_tau_chain`` (about 16,000) and 9,596 for ``gpf_tau_framer``
+       (about 6,000, its two-bank tau register alone is 1,024 flops). Each is
+       laid out whole and meets every check.
+   * - Few isolated taus in the long run
+     - ``jet_full_occupancy_1000`` carries 3,165 taus, of which only 10 are
+       isolated, because every store is full. The isolation test is
+       exercised by ``tau_isolation_at_cut``, ``tau_shared_isolation``, the
+       tau unit tests and the cover points ``TauIsolated`` and
+       ``TauNotIsolated``.
+   * - Tau lane stalls only in its own tests
+     - Only the cases of ``test_top_tau`` and the tau unit tests stall the
+       tau lane. The older stall tests of the other lanes leave it ready.
+   * - Default tau limits are not sums of two squares
+     - No slot can lie exactly on the reset values of ``signal_dr2`` (525)
+       and ``iso_dr2`` (8404), so ``tau_cone_limits`` sets 625 and 4225.
    * - Internal names in the sums test
      - ``test_jet_sums`` reads internal signals to show that the gain waits
        for free multiplier cycles, so it fails if they are renamed.

@@ -322,6 +322,18 @@ module gpf_tau_framer #(
   end
 `endif
 
+  // The read bank is the bank written last until the next event's taus close
+`ifndef SYNTHESIS
+  logic closed_since_record_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) closed_since_record_q <= 1'b0;
+    else if (evt_valid_i) closed_since_record_q <= 1'b0;
+    else if (tau_close_i) closed_since_record_q <= 1'b1;
+  end
+`endif
+
+  `GPF_ASSERT(ReadBankFollowsWrite, closed_since_record_q || read_bank_q == bank_q)
   `GPF_ASSERT(ClosesInOrder, !tau_close_i || tau_index_i == next_index_q)
   `GPF_ASSERT(SeededTauHasProng, !(tau_close_i && tau_i.valid) || tau_i.prongs != '0)
   `GPF_ASSERT(EventAfterCloses, !evt_valid_i || (event_closed_q && !tau_close_i))

@@ -42,7 +42,7 @@ def collect(segment, result):
 
 def copy_segment(segment):
     return Segment(ready_cycle=segment.ready_cycle, beats=segment.beats, out=list(segment.out),
-                   pup=list(segment.pup), jet=list(segment.jet))
+                   pup=list(segment.pup), jet=list(segment.jet), tau=list(segment.tau))
 
 
 @pytest.fixture(scope="module")
@@ -57,7 +57,16 @@ def test_model_frames_pass(traffic):
     segment, result = traffic
     assert len(result.frames) >= 10 and len(result.pup_frames) == len(result.frames)
     assert len(result.jet_frames) == len(result.frames)
+    assert len(result.tau_frames) == len(result.frames)
     assert collect(segment, result) == []
+
+
+def test_copy_keeps_every_lane(traffic):
+    segment, result = traffic
+    copied = copy_segment(segment)
+    for lane in checks.LANES:
+        assert lane.transfers(copied) == lane.transfers(segment) and lane.transfers(segment), lane.label
+    assert collect(copied, result) == []
 
 
 @pytest.mark.parametrize("word", [0, 1, 20, 47])
@@ -298,3 +307,176 @@ def test_textbook_runs_on_every_event(traffic):
     segment, result = traffic
     report = checks.check_lanes(segment, result, final=True, out_ready=True, pup_ready=True, errors=list().append)
     assert report["textbook_events"] == len(result.events)
+
+
+# TAU LANE
+
+TAU_WORDS = checks.TAU_FRAME_WORDS
+
+
+def tau_words_of(segment, number):
+    return [data for _, data, _ in segment.tau[number * TAU_WORDS:(number + 1) * TAU_WORDS]]
+
+
+def tau_frame_with_taus(traffic, minimum=2):
+    """Index of the first tau frame with at least minimum taus."""
+    segment, _ = traffic
+    for number in range(len(segment.tau) // TAU_WORDS):
+        if checks.tau_header_fields(tau_words_of(segment, number)[0])["taus"] >= minimum:
+            return number
+    raise AssertionError(f"no tau frame with {minimum} taus in the traffic")
+
+
+def replace_tau_frame(segment, number, words):
+    changed = copy_segment(segment)
+    base = number * TAU_WORDS
+    for index, word in enumerate(words):
+        cycle, _, last = changed.tau[base + index]
+        changed.tau[base + index] = (cycle, word, last)
+    return changed
+
+
+def with_tau_crc(words):
+    words = list(words)
+    words[-1] &= 0xFFFF_FFFF
+    words[-1] |= checks.tau_frame_crc(words) << 32
+    return words
+
+
+@pytest.mark.parametrize("word", [0, 1, 2, 8, 9])
+def test_corrupt_tau_word_caught(traffic, word):
+    segment, result = traffic
+    number = tau_frame_with_taus(traffic)
+    words = tau_words_of(segment, number)
+    words[word] ^= 1 << 3
+    errors = collect(replace_tau_frame(segment, number, words), result)
+    assert any(error.startswith(f"tau frame {number} differs from the model") for error in errors)
+    assert any("CRC" in error for error in errors)
+
+
+def test_late_tau_frame_caught(traffic):
+    segment, result = traffic
+    late = copy_segment(segment)
+    late.tau = [(cycle + 1, data, last) for cycle, data, last in segment.tau]
+    errors = collect(late, result)
+    assert any(error.startswith("tau frame") and "expected" in error for error in errors)
+    assert not any(error.startswith(("frame", "PUPPI", "jet frame")) for error in errors)
+
+
+def test_missing_tau_frame_caught(traffic):
+    segment, result = traffic
+    short = copy_segment(segment)
+    short.tau = short.tau[:-TAU_WORDS]
+    assert any("tau frames observed" in error for error in collect(short, result))
+
+
+def test_tau_tlast_on_word_9_only(traffic):
+    segment, result = traffic
+    early = copy_segment(segment)
+    cycle, data, _ = early.tau[TAU_WORDS + 5]
+    early.tau[TAU_WORDS + 5] = (cycle, data, True)
+    assert any("tlast on word 5" in error for error in collect(early, result))
+
+
+def test_tau_header_must_share_the_pup_fields(traffic):
+    segment, result = traffic
+    number = tau_frame_with_taus(traffic)
+    words = tau_words_of(segment, number)
+    words[0] ^= 1 << 40
+    errors = collect(replace_tau_frame(segment, number, with_tau_crc(words)), result)
+    assert any(error.startswith("tau header") and "differ in crossing, PUPPI emitted count or flags" in error
+               for error in errors)
+
+
+def test_tau_caught_with_a_good_crc(traffic):
+    """A tau word changed and the CRC made good again is still caught apart from the model comparison."""
+    segment, result = traffic
+    number = tau_frame_with_taus(traffic)
+    for field, bit in (("pt", 0), ("eta", 17), ("prongs", 40), ("strips", 45), ("iso", 52)):
+        words = tau_words_of(segment, number)
+        words[2] ^= 1 << bit
+        errors = collect(replace_tau_frame(segment, number, with_tau_crc(words)), result)
+        assert any(error.startswith(f"tau frame {number} differs from the model") for error in errors), field
+        independent = [error for error in errors if "differs from the model" not in error]
+        assert any("textbook" in error for error in independent), f"{field} changed, only the model comparison fails"
+
+
+def test_tau_isolated_bit_caught_with_a_good_crc(traffic):
+    segment, result = traffic
+    number = tau_frame_with_taus(traffic)
+    words = tau_words_of(segment, number)
+    isolated = (words[1] >> 50) & 1
+    words[1] ^= 1 << 50
+    words[0] += (1 << 16) if not isolated else -(1 << 16)
+    errors = collect(replace_tau_frame(segment, number, with_tau_crc(words)), result)
+    assert any("has isolated bit" in error for error in errors)
+    assert any("textbook" in error for error in errors)
+
+
+def tau_frame_by_hand():
+    """Two taus by hand: a one-prong tau with a strip and a three-prong tau, seeds far apart."""
+    taus = [
+        # pt, eta, phi, prongs, charge, strips, mode, isolated, iso
+        (400, 10, 0, 1, 1, 1, 1, 1, 100),
+        (300, -200, 700, 3, -1, 0, 2, 0, 100),
+    ]
+    words = [0] * TAU_WORDS
+    words[0] = 0xE1 << 56 | 2 << 12 | 1 << 16 | 5 << 24 | 7
+    for index, (pt, eta, phi, prongs, charge, strips, mode, isolated, iso) in enumerate(taus):
+        words[1 + index] = (pt | (eta & 0xFFF) << 16 | (phi & 0x7FF) << 28 | prongs << 39 | (charge & 7) << 42
+                            | strips << 45 | mode << 48 | isolated << 50 | iso << 51)
+    words[9] = 0x1E << 24
+    return with_tau_crc(words)
+
+
+def test_tau_rules_independent_of_model():
+    words = tau_frame_by_hand()
+    assert checks.tau_frame_problems(words) == []
+    cases = (
+        (1, words[1] ^ 1 << 48, "mode"),                          # one prong with a strip as mode 0
+        (2, words[2] ^ 3 << 48, "mode"),                          # three prongs as mode 1
+        (0, words[0] ^ 1 << 16, "isolated count"),
+        (0, words[0] | 1 << 23, "lost-seed flag"),
+        (9, words[9] | 1, "lost seeds with only 2 taus"),
+        (3, 1 << 39, "idle tau slot 3"),
+        (1, words[1] & ~(7 << 39), "no prong"),
+        (2, words[2] & ~(7 << 42) | (2 & 7) << 42, "charge 2 from 3 prongs"),
+        (0, words[0] | 1 << 20, "reserved"),
+        (9, words[9] | 1 << 8, "reserved"),
+        (0, words[0] & ~(0x7F << 24) | 3 << 24, "PUPPI emitted 3"),
+        (0, words[0] | 0x7F << 24, "PUPPI emitted 127 > 46"),
+        (2, words[2] & ~(0xFFF << 16 | 0x7FF << 28) | (10 & 0xFFF) << 16, "share a seed position"),
+        (0, words[0] ^ 1 << 56, "header tag"),
+        (9, words[9] ^ 1 << 24, "trailer tag"),
+    )
+    for index, value, text in cases:
+        broken = list(words)
+        broken[index] = value
+        problems = checks.tau_frame_problems(with_tau_crc(broken))
+        assert any(text in problem for problem in problems), (text, problems)
+    broken = list(words)
+    broken[9] ^= 1 << 40
+    assert any("CRC" in problem for problem in checks.tau_frame_problems(broken))
+
+
+def test_tau_setting_rules_independent_of_model():
+    """Seed threshold, seed spacing and the isolation cut, with iso * 256 exactly pt * rel_iso."""
+    words = tau_frame_by_hand()
+    config = dict(tau_seed_threshold=300, signal_dr2=525, rel_iso=64)
+    assert checks.tau_config_problems(words, config) == []
+    assert any("below the seed threshold" in problem
+               for problem in checks.tau_config_problems(words, dict(config, tau_seed_threshold=301)))
+    assert any("signal cone of tau slot 1" in problem
+               for problem in checks.tau_config_problems(words, dict(config, signal_dr2=65536 * 2)))
+
+    # Tau 1: 100 * 256 is exactly 400 * 64, so it is isolated; tau 2: 100 * 256 > 300 * 64
+    assert any("tau slot 1" in problem for problem in checks.tau_config_problems(words, dict(config, rel_iso=63)))
+    assert any("tau slot 2" in problem for problem in checks.tau_config_problems(words, dict(config, rel_iso=86)))
+    assert not any("tau slot 2" in problem for problem in checks.tau_config_problems(words, dict(config, rel_iso=85)))
+
+
+def test_tau_textbook_runs_on_every_event(traffic):
+    segment, result = traffic
+    report = checks.check_lanes(segment, result, final=True, out_ready=True, pup_ready=True, errors=list().append)
+    assert report["tau_textbook_events"] == len(result.events)
+    assert sum(checks.tau_header_fields(words[0])["taus"] for words in result.tau_frames) > 0

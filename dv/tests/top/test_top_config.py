@@ -8,7 +8,7 @@ from gpf_model import Model, regs
 from . import checks
 from . import stimulus as st
 from .registers import (COUNTERS, JET_COUNTERS, JET_SETTINGS, REG, STATUS_COMMIT_BUSY, STATUS_COMMIT_PENDING,
-                        VERSION, region_center)
+                        TAU_COUNTERS, TAU_SETTINGS, VERSION, region_center, tau_cone, tau_iso, tau_seed)
 from .traffic import commit, first_phase0, random_events, rng_for, run_module, settle, start, wait_not_busy
 
 UNMAPPED = 0x0E0  # first offset after the tau settings
@@ -403,10 +403,27 @@ def observed_jet_counts(env):
     }
 
 
-@cocotb.test()
-async def jet_register_map(dut):
-    """Reset values, writable bits and strobes of the jet settings, their refusal while busy, and the jet counters."""
-    name = "jet_register_map"
+def observed_tau_counts(env):
+    """The tau counters as the observed tau frames give them, with the lane always ready."""
+    frames = [words for _, words in env.frames(checks.TAU)]
+    headers = [checks.tau_header_fields(words[0]) for words in frames]
+    trailers = [checks.tau_trailer_fields(words[-1]) for words in frames]
+    return {
+        "TAU_FRAMES": len(frames),
+        "TAU_FRAMES_DROPPED": 0,
+        "TAU_TAUS": sum(header["taus"] for header in headers),
+        "TAU_ISOLATED": sum(header["isolated"] for header in headers),
+        "TAU_LOST_SEEDS": sum(trailer["lost_seeds"] for trailer in trailers),
+    }
+
+
+async def lane_register_map(dut, name, lane, settings, counters, observed, objects, traffic_settings=None):
+    """Reset values, writable bits and strobes of a lane's settings, their refusal while busy, and its counters.
+
+    objects names the counters that must count something in the traffic, and
+    traffic_settings the values committed before it, where the reset values
+    would leave one of them at zero.
+    """
     count = 14
     env = await start(dut, name, count + 8)
     problems = []
@@ -414,15 +431,15 @@ async def jet_register_map(dut):
     # RESET VALUES
     if (value := await env.read(REG["VERSION"])) != VERSION:
         problems.append(f"VERSION reads 0x{value:08x}")
-    for register, (reset, _) in JET_SETTINGS.items():
+    for register, (reset, _) in settings.items():
         if (value := await env.read(REG[register])) != reset:
             problems.append(f"{register} reads 0x{value:08x} after reset, spec 0x{reset:08x}")
-    for counter in JET_COUNTERS:
+    for counter in counters:
         if (value := await env.read(COUNTERS[counter])) != 0:
             problems.append(f"{counter} reads {value} after reset")
 
     # WRITABLE BITS AND STROBES
-    for register, (reset, mask) in JET_SETTINGS.items():
+    for register, (reset, mask) in settings.items():
         await env.write(REG[register], 0xFFFF_FFFF)
         if (value := await env.read(REG[register])) != mask:
             problems.append(f"{register} reads 0x{value:08x} after all ones, mask 0x{mask:08x}")
@@ -439,7 +456,7 @@ async def jet_register_map(dut):
         await env.write(REG[register], reset)
 
     # READ-ONLY AND UNMAPPED
-    for counter in JET_COUNTERS:
+    for counter in counters:
         if not await write_answer(env, COUNTERS[counter], 0x55):
             problems.append(f"write of {counter} not answered with pslverr")
     for address in (UNMAPPED, COUNTERS["TAU_LOST_SEEDS"] + 4):
@@ -447,6 +464,16 @@ async def jet_register_map(dut):
             problems.append(f"write of unmapped 0x{address:03x} not answered with pslverr")
         if (value := await env.read(address)) != 0:
             problems.append(f"unmapped 0x{address:03x} reads 0x{value:08x}")
+
+    # SETTINGS FOR THE TRAFFIC
+    shadow = {register: reset for register, (reset, _) in settings.items()}
+    if traffic_settings:
+        for register, value in traffic_settings.items():
+            await env.write(REG[register], value)
+            shadow[register] = value
+        await env.write(REG["COMMIT"], 1)
+        if await env.read(REG["STATUS"]) & (STATUS_COMMIT_BUSY | STATUS_COMMIT_PENDING):
+            problems.append("COMMIT with no event in flight not applied at once")
 
     # REFUSED WHILE BUSY
     rng = rng_for(name)
@@ -456,23 +483,25 @@ async def jet_register_map(dut):
     await env.write(REG["COMMIT"], 1)
     if not await env.read(REG["STATUS"]) & STATUS_COMMIT_BUSY:
         problems.append("COMMIT_BUSY not set by a COMMIT during traffic")
-    for register, (reset, mask) in JET_SETTINGS.items():
-        if not await write_answer(env, REG[register], ~reset & mask):
+    for register, (_, mask) in settings.items():
+        if not await write_answer(env, REG[register], ~shadow[register] & mask):
             problems.append(f"write of {register} while COMMIT_BUSY is 1 not answered with pslverr")
-        if (value := await env.read(REG[register])) != reset:
-            problems.append(f"{register} reads 0x{value:08x} after a refused write")
+        if (value := await env.read(REG[register])) != shadow[register]:
+            problems.append(f"{register} reads 0x{value:08x} after a refused write, 0x{shadow[register]:08x} before")
     await wait_not_busy(env)
 
     # COUNTERS AND THEIR CLEAR
-    await env.wait_cycle(phase0 + (count + 4) * st.PERIOD + checks.JET_LATENCY + 2 * checks.JET_FRAME_WORDS)
-    want = observed_jet_counts(env)
-    for counter in JET_COUNTERS:
+    await env.wait_cycle(phase0 + (count + 4) * st.PERIOD + lane.latency + 2 * lane.frame_words)
+    want = observed(env)
+    env.log.info("counters from the observed %ss: %s", lane.label, want)
+    for counter in counters:
         if (value := await env.read(COUNTERS[counter])) != want[counter]:
-            problems.append(f"{counter} reads {value}, the observed jet frames give {want[counter]}")
-    if want["JET_FRAMES"] < count or want["JET_JETS"] == 0:
-        problems.append(f"{want['JET_FRAMES']} jet frames with {want['JET_JETS']} jets, the traffic should give more")
+            problems.append(f"{counter} reads {value}, the observed {lane.label}s give {want[counter]}")
+    if want[counters[0]] < count or not all(want[counter] for counter in objects):
+        problems.append(f"observed {lane.label}s give {want}, the traffic should give {count} frames and some "
+                        f"{', '.join(objects)}")
     await env.write(REG["CTRL"], 1)
-    for counter in JET_COUNTERS:
+    for counter in counters:
         if (value := await env.read(COUNTERS[counter])) != 0:
             problems.append(f"{counter} reads {value} after CNT_CLEAR")
     await env.finish(min_frames=count)
@@ -480,6 +509,23 @@ async def jet_register_map(dut):
     for problem in problems:
         env.log.error(problem)
     assert not problems, f"{len(problems)} register check(s) failed, first: {problems[0]}"
+
+
+@cocotb.test()
+async def jet_register_map(dut):
+    """Reset values, writable bits and strobes of the jet settings, their refusal while busy, and the jet counters."""
+    await lane_register_map(dut, "jet_register_map", checks.JET, JET_SETTINGS, JET_COUNTERS, observed_jet_counts,
+                            ["JET_JETS"])
+
+
+@cocotb.test()
+async def tau_register_map(dut):
+    """Reset values, writable bits and strobes of the tau settings, their refusal while busy, and the tau counters."""
+    # At the reset values the random traffic gives neither isolated taus nor lost seeds. A low threshold and a
+    # narrow signal cone give more seeds than PEs, and a narrow isolation cone gives isolated taus.
+    traffic = {"TAU_SEED": tau_seed(4), "TAU_CONE": tau_cone(16, 900), "TAU_ISO": tau_iso(200)}
+    await lane_register_map(dut, "tau_register_map", checks.TAU, TAU_SETTINGS, TAU_COUNTERS, observed_tau_counts,
+                            ["TAU_TAUS", "TAU_ISOLATED", "TAU_LOST_SEEDS"], traffic)
 
 
 CASES = [
@@ -492,6 +538,7 @@ CASES = [
     "commit_drain_meets_phase0",
     "commit_again_after_drain",
     "jet_register_map",
+    "tau_register_map",
 ]
 
 

@@ -141,6 +141,18 @@ class TauEvent:
         self.pup_written = rng.randrange(2)
         self.cfg_other = dict(seed_threshold=rng.randrange(1 << 14), signal_dr2=rng.randrange(1 << 16),
                               iso_dr2=rng.randrange(1 << 16))
+        self.close_offsets = [PE_STEP * pe for pe in range(NUM_PES)]  # from CLOSE_CYCLE
+
+    def respace(self, rng, gaps):
+        """Closes in PE order with gaps drawn from gaps, the record after the last one."""
+        self.close_offsets = [0]
+        for _ in range(NUM_PES - 1):
+            self.close_offsets.append(self.close_offsets[-1] + rng.choice(gaps))
+        return self
+
+    def record_offset(self):
+        """Record cycle from event cycle 0: the chain's, or the cycle after a later last close."""
+        return max(EVENT_CYCLE, CLOSE_CYCLE + self.close_offsets[-1] + 1)
 
     def tau_input(self, pe, junk=None):
         """tau_t of PE pe. With junk, a PE without a seed still shows a seed position."""
@@ -235,13 +247,13 @@ class Bench:
             else:
                 cut = False
             for pe in range(NUM_PES):
-                cycle = first + PE_STEP * pe
+                cycle = first + event.close_offsets[pe]
                 if not (cut and cycle >= reset_at):
                     closes[cycle] = (pe, event.tau_input(pe, self.junk if self.loose else None))
             if not (cut and first >= reset_at):
                 settings[first] = event.cfg()
-            if not (cut and base + EVENT_CYCLE >= reset_at):
-                records[base + EVENT_CYCLE] = index
+            if not (cut and base + event.record_offset() >= reset_at):
+                records[base + event.record_offset()] = index
         return closes, settings, records
 
     async def run(self, events, bases, ready, check_latency=False, reset_at=None, reset_cycles=5):
@@ -619,6 +631,29 @@ async def first_close_after_reset(dut):
     bases = grid(1) + [reset_at + 2 - CLOSE_CYCLE + k * CADENCE for k in range(3)]
     await bench.run(events, bases, always, check_latency=True, reset_at=reset_at, reset_cycles=2)
     assert bench.received == 3, f"{bench.received} frames"
+
+
+@cocotb.test()
+async def closes_at_other_spacings(dut):
+    """Closes in PE order one to five cycles apart, the record after the last close.
+
+    The chain spaces its closes three cycles apart, and the framer's port
+    contract allows any spacing down to one close a cycle.
+    """
+    bench = await start(dut, 12000)
+    rng = random.Random(67)
+    events = [TauEvent(rng, NUM_PES).respace(rng, [1]) for _ in range(4)]
+    events += [TauEvent(rng, NUM_PES).respace(rng, [2]) for _ in range(2)]
+    events += [TauEvent(rng).respace(rng, [1, 2, 3, 4, 5]) for _ in range(40)]
+    await bench.run(events, grid(len(events)), always, check_latency=True)
+    assert bench.received == len(events)
+
+    pattern = []
+    while len(pattern) < 50 * CADENCE:
+        pattern += [0] * rng.choice([0, 1, 5, 40, 120]) + [1] * rng.choice([1, 10, 60])
+    events = [TauEvent(rng).respace(rng, [1, 2, 3, 4, 5]) for _ in range(40)]
+    await bench.run(events, grid(len(events), random.Random(71)),
+                    lambda cycle: pattern[cycle] if cycle < len(pattern) else 1)
 
 
 @cocotb.test()
