@@ -1177,8 +1177,9 @@ file.
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` (289 tests passed) gave the figures below.
-A line point is a Verilator block, so the counts are blocks, not source lines.
+The last run of ``make coverage`` (635 tests passed, in ``.ci/run``) gave the
+figures below. A line point is a Verilator block, so the counts are blocks,
+not source lines.
 
 .. list-table::
    :header-rows: 1
@@ -1187,21 +1188,24 @@ A line point is a Verilator block, so the counts are blocks, not source lines.
    * - Scope
      - Line
      - Branch
-   * - Every RTL file except ``gpf_puppi_cone.sv``
+   * - Every RTL file except the two below
      - 100%
      - 100%
    * - ``gpf_puppi_cone.sv``
      - 100% (44 of 44)
      - 97.22% (35 of 36)
+   * - ``gpf_framer.sv``
+     - 100% (13 of 13)
+     - 97.06% (33 of 34)
    * - Instance
-     - 100% (471 of 471)
-     - 99.82% (551 of 552)
+     - 100% (742 of 742)
+     - 99.79% (948 of 950)
    * - Cover points
-     - 87 of 87 reached
+     - 187 of 187 reached
      -
 
-The one uncovered point is shown unreachable below. The report lists 198
-excluded points, each on a line of checker code or of a function evaluated at
+The two uncovered points are explained below. The report lists 396 excluded
+points, each on a line of checker code or of a function evaluated at
 elaboration.
 
 .. list-table::
@@ -1215,6 +1219,9 @@ elaboration.
      - Shown unreachable. The condition reads the constant reset value of
        ``rmin_sq``, which is not zero. The same test on the committed value
        (line 79) is covered.
+   * - ``gpf_framer.sv`` line 156, the empty flag queue at a frame
+     - The flag queue of the halo exchange holds the flags of every event
+       before its frame, and the queue's assertion forbids reading it empty.
 
 We know of these limits of the measurement:
 
