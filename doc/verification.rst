@@ -1235,8 +1235,9 @@ We know of these limits of the measurement:
 - The rule finds checker code by its text. Checker logic written outside the
   macros, the assertion statements and the ``SYNTHESIS`` and ``FORMAL`` regions
   counts as RTL.
-- The pytest session of the last run took 988 s of wall time with two
-  workers (``JOBS=2 .ci/run`` on a clean clone, held to two cores).
+- The pytest session of the last run took 1,435 s of wall time with four
+  workers (``JOBS=4 .ci/run`` on a clean clone, on eight cores shared with
+  two unit layouts).
 
 Planned work
 ------------
