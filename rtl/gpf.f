@@ -44,4 +44,5 @@ rtl/gpf_tau_seed_pe.sv
 rtl/gpf_tau_seeds.sv
 rtl/gpf_tau_pe.sv
 rtl/gpf_tau_chain.sv
+rtl/gpf_hist.sv
 rtl/gpf_top.sv

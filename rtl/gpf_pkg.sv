@@ -295,6 +295,39 @@ package gpf_pkg;
     logic [SlotW-1:0] slot;
   } slot_t;
 
+  // OCCUPANCY HISTOGRAMS
+  localparam int unsigned NumHist = 8;
+  localparam int unsigned HistBins = 32;
+  localparam int unsigned HistValueW = 8;  // per-event values, saturated at 255
+  localparam int unsigned HistWidthW = 2;  // bin width setting, 0 to 3
+  localparam int unsigned HistBinW = 32;  // saturating bin count
+  localparam int unsigned HistEventW = 32;  // saturating event count of a bank
+  localparam int unsigned HistRecordCycle = 220;  // record at gpf_hist, port cycle P + 222
+  localparam int unsigned HistUpdateCycles = 9;  // record cycle and eight read-modify-writes
+
+  typedef enum logic [2:0] {
+    HistTracks    = 3'd0,
+    HistHadronic  = 3'd1,
+    HistEm        = 3'd2,
+    HistMuons     = 3'd3,
+    HistBuilt     = 3'd4,
+    HistMainKept  = 3'd5,  // built minus the main lane's suppressed count
+    HistPupKept   = 3'd6,  // built minus the PUPPI lane's suppressed count
+    HistPvCharged = 3'd7
+  } hist_e;
+
+  typedef logic [HistValueW-1:0] hist_value_t;
+  typedef logic [NumHist-1:0][HistWidthW-1:0] hist_widths_t;
+
+  // Reset widths put each quantity's largest value below the top bin
+  localparam hist_widths_t HistWidthsReset = {2'd1, 2'd2, 2'd2, 2'd2, 2'd0, 2'd0, 2'd0, 2'd1};
+
+  // One record per finished event, from the packer
+  typedef struct packed {
+    logic                      valid;
+    hist_value_t [NumHist-1:0] value;  // indexed by hist_e
+  } hist_record_t;
+
   // EVENT DESCRIPTOR
   typedef struct packed {
     logic framing;
@@ -319,6 +352,7 @@ package gpf_pkg;
     logic [1:0]                 set;
     logic [CountW-1:0]          built;
     logic [CountW-1:0]          suppressed;
+    hist_value_t [NumLinks-1:0] objects;      // class counts in the region, by link number
   } evt_desc_t;
 
   // FRAME WORDS
