@@ -74,7 +74,10 @@ module gpf_framer #(
   `GPF_ASSERT_INIT(CountFits, CountW <= 7)
 
   // DESCRIPTOR AND DRAIN CAPTURE
+  // The class counts of the descriptor go to the histograms, not into the frame.
+  /* verilator lint_off UNUSEDSIGNAL */
   evt_desc_t                  desc_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [    CountW-1:0] kept_q;
   logic      [    CountW-1:0] truncated_q;
   logic      [SlotCountW-1:0] drain_slot_q;

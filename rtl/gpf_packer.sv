@@ -4,21 +4,22 @@
 module gpf_packer
   import gpf_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  slot_t                     slot_i,
-    input  lane_t      [NumLanes-1:0] lane_i,
-    input  evt_desc_t                 desc_i,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  slot_t                       slot_i,
+    input  lane_t        [NumLanes-1:0] lane_i,
+    input  evt_desc_t                   desc_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                      cfg_i,            // geometry and suppression fields only
+    input  cfg_t                        cfg_i,             // geometry and suppression fields only
     /* verilator lint_on UNUSEDSIGNAL */
-    input  pup_cfg_t                  pup_cfg_i,
-    input  logic                      commit_now_i,
-    output slot_t                     slot_o,
-    output sort_item_t [NumLanes-1:0] item_o,
-    output evt_desc_t                 desc_o,
-    output logic       [NumLanes-1:0] pup_valid_o,      // PUPPI survivors of item_o
-    output logic       [  CountW-1:0] pup_suppressed_o
+    input  pup_cfg_t                    pup_cfg_i,
+    input  logic                        commit_now_i,
+    output slot_t                       slot_o,
+    output sort_item_t   [NumLanes-1:0] item_o,
+    output evt_desc_t                   desc_o,
+    output logic         [NumLanes-1:0] pup_valid_o,       // PUPPI survivors of item_o
+    output logic         [  CountW-1:0] pup_suppressed_o,
+    output hist_record_t                hist_record_o
 );
 
   localparam int unsigned SumEtaW = EtaW + 1;
@@ -30,6 +31,7 @@ module gpf_packer
   localparam logic signed [SumPhiW-1:0] PhiStep = SumPhiW'(PhiTurn);
   localparam logic [OutPtW-1:0] OutPtMax = '1;
   localparam logic [7:0] OutWeightMax = '1;
+  localparam int unsigned PvCountW = $clog2(NumCharged + 1);
   localparam cfg_t CfgReset = cfg_default();
   localparam pup_cfg_t PupCfgReset = pup_cfg_default();
 
@@ -187,6 +189,7 @@ module gpf_packer
   logic [NumLanes-1:0] sel_suppressed_q;
   logic [NumLanes-1:0] sel_pup_valid_q;
   logic [NumLanes-1:0] sel_pup_suppressed_q;
+  logic sel_pv_q;
   sort_item_t [NumLanes-1:0] item;
   logic [NumLanes-1:0] suppress;
   logic [NumLanes-1:0] pup_keep;
@@ -237,9 +240,12 @@ module gpf_packer
       sel_suppressed_q     <= '0;
       sel_pup_valid_q      <= '0;
       sel_pup_suppressed_q <= '0;
+      sel_pv_q             <= 1'b0;
     end else begin
       sel_slot_q <= lim_slot_q;
       sel_item_q <= item;
+      sel_pv_q <= lim_lane_q[0].valid && lim_lane_q[0].cand.id >= PidHadronNeg &&
+          lim_lane_q[0].cand.pv;
       for (int l = 0; l < NumLanes; l++) begin
         sel_suppressed_q[l]     <= lim_lane_q[l].valid & suppress[l];
         sel_pup_valid_q[l]      <= lim_lane_q[l].valid & pup_keep[l];
@@ -290,6 +296,45 @@ module gpf_packer
     end
   end
 
+  // PRIMARY VERTEX COUNT
+  logic [PvCountW-1:0] pv_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pv_count_q <= '0;
+    end else if (sel_slot_q.active) begin
+      pv_count_q <= (sel_slot_q.first ? '0 : pv_count_q) + PvCountW'(sel_pv_q);
+    end
+  end
+
+  // HISTOGRAM RECORD
+  // No value can reach 255 (72 candidates, 128 objects of a class at most), so
+  // none is saturated.
+  hist_record_t record;
+  hist_record_t record_q;
+
+  always_comb begin
+    record = '0;
+    if (slot_o.active && slot_o.last) begin
+      record.valid                = 1'b1;
+      record.value[HistTracks]    = desc_o.objects[LinkTrk];
+      record.value[HistHadronic]  = desc_o.objects[LinkHad];
+      record.value[HistEm]        = desc_o.objects[LinkEm];
+      record.value[HistMuons]     = desc_o.objects[LinkMu];
+      record.value[HistBuilt]     = HistValueW'(desc_o.built);
+      record.value[HistMainKept]  = HistValueW'(desc_o.built - desc_o.suppressed);
+      record.value[HistPupKept]   = HistValueW'(desc_o.built - pup_suppressed_o);
+      record.value[HistPvCharged] = HistValueW'(pv_count_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) record_q <= '0;
+    else record_q <= record;
+  end
+
+  assign hist_record_o = record_q;
+
   // ASSERTIONS
   `GPF_ASSERT(InSetInRange, slot_i.active |-> desc_i.set < SetW'(NumSets))
   `GPF_ASSERT_STREAM(In, slot_i, WindowSlots - 1)
@@ -328,7 +373,27 @@ module gpf_packer
                 item_o[l].valid || pup_valid_o[l] |-> phi >= -PhiW'(PhiHalfTurn) &&
                 phi < PhiW'(PhiHalfTurn))
   end
+
+  // Histogram record
+  logic recorded_q;  // record of the current output event given
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) recorded_q <= 1'b0;
+    else if (slot_o.active && slot_o.first) recorded_q <= 1'b0;
+    else if (record_q.valid) recorded_q <= 1'b1;
+  end
+
+  `GPF_ASSERT_INIT(RecordFits, NumCand < (1 << HistValueW) && CountW <= HistValueW)
+  `GPF_ASSERT(RecordAfterLastSlot, record_q.valid == $past(slot_o.active && slot_o.last))
+  `GPF_ASSERT(OneRecordPerEvent, !(record_q.valid && recorded_q))
+  `GPF_ASSERT(RecordZeroWhenIdle, !record_q.valid |-> record_q.value == '0)
+  `GPF_ASSERT(PvBounded, pv_count_q <= PvCountW'(NumCharged))
+  `GPF_ASSERT(PvWithinBuilt, slot_o.active && slot_o.last |-> CountW'(pv_count_q) <= desc_o.built)
+  `GPF_ASSERT(RecordBuiltBounded, record_q.value[HistBuilt] <= HistValueW'(NumCand))
+  `GPF_ASSERT(RecordMainWithinBuilt, record_q.value[HistMainKept] <= record_q.value[HistBuilt])
+  `GPF_ASSERT(RecordPupWithinBuilt, record_q.value[HistPupKept] <= record_q.value[HistBuilt])
   `GPF_ASSERT_KNOWN(SlotKnown, slot_o)
   `GPF_ASSERT_KNOWN(ItemValidKnown, {item_o[0].valid, item_o[1].valid, pup_valid_o})
+  `GPF_ASSERT_KNOWN(RecordKnown, hist_record_o)
 
 endmodule

@@ -268,6 +268,41 @@ module gpf_region_store
     end
   end
 
+  // CLASS COUNTS
+  // An exchange object counts as it reaches the store, whether it takes a slot
+  // or finds none, so one displaced later by a link object is already counted.
+  hist_value_t [NumBanks-1:0][NumLinks-1:0]               objects_q;
+  logic        [NumBanks-1:0][NumLinks-1:0][HistValueW:0] objects_next;
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        objects_next[bank][link] = (HistValueW + 1)'(objects_q[bank][link]) +
+            (HistValueW + 1)'(link_write[link] && link_parity[link] == 1'(bank));
+        for (int side = 0; side < NumSides; side++) begin
+          objects_next[bank][link] += (HistValueW + 1)'(side_write[link][side] &&
+                                                        side_parity[link][side] == 1'(bank));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      objects_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        for (int link = 0; link < NumLinks; link++) begin
+          if (clear[bank]) begin
+            objects_q[bank][link] <= '0;
+          end else begin
+            objects_q[bank][link] <= objects_next[bank][link][HistValueW-1:0];
+          end
+        end
+      end
+    end
+  end
+
   // TRACK STORES
   // Link tracks and the tracks of each side sit in RAMs of their own, because
   // a register-file macro takes one write a cycle.
@@ -561,6 +596,7 @@ module gpf_region_store
       desc_q.set         <= ctx_q[read_parity_q].set;
       desc_q.built       <= '0;
       desc_q.suppressed  <= '0;
+      desc_q.objects     <= objects_q[read_parity_q];
     end
   end
 
@@ -691,6 +727,15 @@ module gpf_region_store
     `GPF_ASSERT(PickOnlyFrozenBank,
                 frozen_q[bank] || !(|{had_pick_q[bank], em_pick_q[bank], mu_pick_q[bank],
                                       vtx_pick_q[bank]}))
+
+    // A halo receiver keeps a side open for 48 cycles at most, so a count stays
+    // at or below the capacity plus 96 and is not saturated.
+    for (genvar link = 0; link < NumLinks; link++) begin : gen_count_assert
+      `GPF_ASSERT(ObjectsNoWrap, !objects_next[bank][link][HistValueW])
+      `GPF_ASSERT(
+          ObjectsFinalWhileFrozen,
+          !frozen_q[bank] || objects_next[bank][link] == (HistValueW + 1)'(objects_q[bank][link]))
+    end
   end
 
   `GPF_ASSERT(SwapParityAlternates, !(swap_i && swap_seen_q) || swap_parity_i != swap_parity_q)

@@ -2,52 +2,62 @@
 module gpf_regs
   import gpf_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // APB4 slave
-    input  logic         [        11:0] paddr_i,
-    input  logic                        psel_i,
-    input  logic                        penable_i,
-    input  logic                        pwrite_i,
-    input  logic         [        31:0] pwdata_i,
-    input  logic         [         3:0] pstrb_i,
-    input  logic         [         2:0] pprot_i,
-    output logic                        pready_o,
-    output logic         [        31:0] prdata_o,
-    output logic                        pslverr_o,
+    input  logic         [                11:0] paddr_i,
+    input  logic                                psel_i,
+    input  logic                                penable_i,
+    input  logic                                pwrite_i,
+    input  logic         [                31:0] pwdata_i,
+    input  logic         [                 3:0] pstrb_i,
+    input  logic         [                 2:0] pprot_i,
+    output logic                                pready_o,
+    output logic         [                31:0] prdata_o,
+    output logic                                pslverr_o,
     // configuration and commit
-    output cfg_t                        cfg_o,
-    output pup_cfg_t                    pup_cfg_o,
-    output logic                        commit_pending_o,
-    input  logic                        commit_take_i,
-    output logic                        commit_now_o,
-    input  logic                        evt_start_i,
-    input  logic                        frame_done_i,
-    input  logic                        frame_commit_i,
+    output cfg_t                                cfg_o,
+    output pup_cfg_t                            pup_cfg_o,
+    output logic                                commit_pending_o,
+    input  logic                                commit_take_i,
+    output logic                                commit_now_o,
+    input  logic                                evt_start_i,
+    input  logic                                frame_done_i,
+    input  logic                                frame_commit_i,
     // status and counter increments
-    input  logic                        locked_i,
-    input  logic         [     BxW-1:0] expected_bx_i,
-    input  rx_cnt_t      [NumLinks-1:0] rx_cnt_i,
-    input  region_cnt_t  [NumLinks-1:0] region_cnt_i,
-    input  event_cnt_t                  event_cnt_i,
-    input  event_cnt_t                  pup_event_cnt_i,
+    input  logic                                locked_i,
+    input  logic         [             BxW-1:0] expected_bx_i,
+    input  rx_cnt_t      [        NumLinks-1:0] rx_cnt_i,
+    input  region_cnt_t  [        NumLinks-1:0] region_cnt_i,
+    input  event_cnt_t                          event_cnt_i,
+    input  event_cnt_t                          pup_event_cnt_i,
     // halo exchange
-    output halo_cfg_t                   halo_cfg_o,
-    input  halo_rx_cnt_t [NumSides-1:0] halo_rx_cnt_i,
-    input  halo_cnt_t                   halo_cnt_i,
+    output halo_cfg_t                           halo_cfg_o,
+    input  halo_rx_cnt_t [        NumSides-1:0] halo_rx_cnt_i,
+    input  halo_cnt_t                           halo_cnt_i,
     // jet lane
-    output jet_cfg_t                    jet_cfg_o,
-    input  jet_cnt_t                    jet_cnt_i,
+    output jet_cfg_t                            jet_cfg_o,
+    input  jet_cnt_t                            jet_cnt_i,
     // tau lane
-    output tau_cfg_t                    tau_cfg_o,
-    input  tau_cnt_t                    tau_cnt_i
+    output tau_cfg_t                            tau_cfg_o,
+    input  tau_cnt_t                            tau_cnt_i,
+    // occupancy histograms
+    output logic                                hist_swap_o,
+    output hist_widths_t                        hist_widths_o,
+    output logic                                hist_read_o,
+    output logic         [ $clog2(NumHist)-1:0] hist_read_hist_o,
+    output logic         [$clog2(HistBins)-1:0] hist_read_bin_o,
+    input  logic         [        HistBinW-1:0] hist_read_data_i,
+    input  logic                                hist_pending_i,
+    input  hist_widths_t                        hist_frozen_widths_i,
+    input  logic         [      HistEventW-1:0] hist_frozen_events_i
 );
 
   `include "gpf_assert.svh"
 
   localparam int unsigned InFlightW = 4;
   localparam logic [31:0] IdValue = 32'h4750_4643;
-  localparam logic [31:0] VersionValue = 32'h0001_0400;
+  localparam logic [31:0] VersionValue = 32'h0001_0500;
 
   // ADDRESS MAP
   // Pages are paddr_i[11:8], words within a page are paddr_i[7:2].
@@ -55,6 +65,7 @@ module gpf_regs
   localparam logic [3:0] PageResolution = 4'h1;
   localparam logic [3:0] PageLink = 4'h2;
   localparam logic [3:0] PageEvent = 4'h3;
+  localparam logic [1:0] WindowQuarter = 2'b01;  // paddr_i[11:10], pages 4 to 7
 
   localparam logic [5:0] WordId = 6'h00;
   localparam logic [5:0] WordVersion = 6'h01;
@@ -62,6 +73,10 @@ module gpf_regs
   localparam logic [5:0] WordCommit = 6'h03;
   localparam logic [5:0] WordStatus = 6'h04;
   localparam logic [5:0] WordExpectedBx = 6'h05;
+  localparam logic [5:0] WordHistCtrl = 6'h06;
+  localparam logic [5:0] WordHistWidths = 6'h07;
+  localparam logic [5:0] WordHistStatus = 6'h08;
+  localparam logic [5:0] WordHistEvents = 6'h09;
   localparam logic [5:0] WordRegionCenter = 6'h10;
   localparam logic [5:0] WordRegionCore = 6'h11;
   localparam logic [5:0] WordRegionHalo = 6'h12;
@@ -127,6 +142,9 @@ module gpf_regs
   logic commit_select;
   logic counter_clear;
   logic commit_write;
+  logic hist_ctrl_select;
+  logic hist_widths_select;
+  logic window;
   logic [31:0] read_data;
   logic [31:0] counter_data;
   logic [31:0] merged;
@@ -157,16 +175,36 @@ module gpf_regs
   logic [InFlightW-1:0] in_flight_d;
   logic [InFlightW-1:0] in_flight_q;
 
+  logic window_request;
+  logic hist_read_q;
+  logic window_wait_q;
+  logic [$clog2(NumHist)-1:0] read_hist_q;
+  logic [$clog2(HistBins)-1:0] read_bin_q;
+  logic hist_swap_d;
+  logic hist_swap_q;
+  hist_widths_t hist_widths_d;
+  hist_widths_t hist_widths_q;
+
   logic unused_apb;
 
   assign unused_apb = ^{pprot_i, paddr_i[1:0]};
 
   // APB RESPONSE
+  // A window read is caught in its setup phase, so the pready flop is already
+  // low in the first access cycle. An access phase that was already running
+  // when reset was released is caught in its first cycle, pready low from reset.
+  assign window_request = psel_i & !pwrite_i & window
+                          & (!penable_i | (!pready_q & !hist_read_q & !window_wait_q));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q <= 1'b0;
+      hist_read_q <= 1'b0;
+      window_wait_q <= 1'b0;
     end else begin
-      pready_q <= 1'b1;
+      pready_q <= !(window_request | hist_read_q);
+      hist_read_q <= window_request;
+      window_wait_q <= hist_read_q;
     end
   end
 
@@ -183,13 +221,16 @@ module gpf_regs
   assign commit_select = (page == PageControl) && (word == WordCommit);
   assign counter_clear = write_ok & ctrl_select & pstrb_i[0] & pwdata_i[0];
   assign commit_write = write_ok & commit_select & pstrb_i[0] & pwdata_i[0];
+  assign hist_ctrl_select = (page == PageControl) && (word == WordHistCtrl);
+  assign hist_widths_select = (page == PageControl) && (word == WordHistWidths);
 
   assign pready_o = pready_q;
   assign pslverr_o = access & error;
   assign prdata_o = (access && !pwrite_i) ? read_data : '0;
 
   // DECODE
-  assign control_word = (page == PageControl) && (word <= WordExpectedBx);
+  assign control_word = (page == PageControl) && (word <= WordHistEvents);
+  assign window = paddr_i[11:10] == WindowQuarter;
   assign thr_offset = word - WordThrHadron;
   assign pup_thr_offset = word - WordPupThrHadron;
   assign thr_class = 3'(thr_offset);
@@ -198,8 +239,9 @@ module gpf_regs
   assign pup_thr_word = (word >= WordPupThrHadron) && (32'(pup_thr_offset) < NumClasses);
   assign shadow = ((page == PageControl) && (word >= WordShadowFirst) && (word <= WordShadowLast))
                   || ((page == PageResolution) && (block == BlockHadRes || block == BlockEmRes));
-  assign mapped = control_word | shadow | counter_word;
-  assign read_only = (control_word && !ctrl_select && !commit_select) | counter_word;
+  assign mapped = control_word | shadow | counter_word | window;
+  assign read_only = (control_word && !ctrl_select && !commit_select && !hist_ctrl_select
+                      && !hist_widths_select) | counter_word | window;
   assign guarded = shadow | commit_select;
 
   // READ
@@ -212,6 +254,9 @@ module gpf_regs
           WordVersion: read_data = VersionValue;
           WordStatus: read_data = {29'd0, pending_q, busy_q, locked_i};
           WordExpectedBx: read_data = 32'(expected_bx_i);
+          WordHistWidths: read_data = {16'd0, hist_widths_q};
+          WordHistStatus: read_data = {hist_frozen_widths_i, 15'd0, hist_swap_q | hist_pending_i};
+          WordHistEvents: read_data = hist_frozen_events_i;
           WordRegionCenter: read_data = {5'd0, cfg_q.center_phi, 4'd0, cfg_q.center_eta};
           WordRegionCore: read_data = {7'd0, cfg_q.core_phi_half, 7'd0, cfg_q.core_eta_half};
           WordRegionHalo: read_data = {7'd0, cfg_q.halo_phi, 7'd0, cfg_q.halo_eta};
@@ -248,6 +293,7 @@ module gpf_regs
       end
       PageLink, PageEvent: read_data = counter_data;
       default: begin
+        if (window) read_data = hist_read_data_i;
       end
     endcase
   end
@@ -413,6 +459,32 @@ module gpf_regs
   assign commit_pending_o = pending_q;
   assign commit_now_o = commit_now_q;
 
+  // HISTOGRAM CONTROL
+  assign hist_swap_d = write_ok & hist_ctrl_select & pstrb_i[0] & pwdata_i[0];
+  assign hist_widths_d = (write_ok && hist_widths_select) ? merged[15:0] : hist_widths_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_swap_q <= 1'b0;
+      hist_widths_q <= HistWidthsReset;
+      read_hist_q <= '0;
+      read_bin_q <= '0;
+    end else begin
+      hist_swap_q   <= hist_swap_d;
+      hist_widths_q <= hist_widths_d;
+      if (window_request) begin
+        read_hist_q <= paddr_i[9:7];
+        read_bin_q  <= paddr_i[6:2];
+      end
+    end
+  end
+
+  assign hist_swap_o = hist_swap_q;
+  assign hist_widths_o = hist_widths_q;
+  assign hist_read_o = hist_read_q;
+  assign hist_read_hist_o = read_hist_q;
+  assign hist_read_bin_o = read_bin_q;
+
   // COUNTERS
   gpf_regs_counters u_counters (
       .clk_i,
@@ -441,7 +513,11 @@ module gpf_regs
   `GPF_ASSERT(ApbDataStableInAccess, !(psel_i && penable_i) || (pwdata_i == $past(pwdata_i)
               && pstrb_i == $past(pstrb_i)))
   `GPF_ASSERT(ApbEnableDropsAfterAccess, !$past(psel_i && penable_i && pready_o) || !penable_i)
-  `GPF_ASSERT(ReadyOutOfReset, !$past(rst_ni) || pready_o)
+  `GPF_ASSERT(ReadyOutOfReset, !$past(rst_ni) || pready_o || hist_read_q || window_wait_q)
+  `GPF_ASSERT(
+      WindowReadWaits,
+      !(hist_read_q || window_wait_q) || (!pready_o && psel_i && penable_i && !pwrite_i && window))
+  `GPF_ASSERT(WindowDataAfterWait, !(access && !pwrite_i && window) || $past(window_wait_q))
   `GPF_ASSERT(ErrorOnlyInAccess, !pslverr_o || (psel_i && penable_i))
   `GPF_ASSERT(GuardedWriteRefused, !(access && pwrite_i && guarded && busy_q) || pslverr_o)
 

@@ -1,56 +1,40 @@
 // Tau words, two-bank tau store and frame builder of the tau lane.
 `include "gpf_assert.svh"
 
-module gpf_tau_framer #(
-    parameter int unsigned FrameWords = gpf_pkg::TauFrameWords,
-    parameter logic [7:0] HeaderTag = gpf_pkg::TauHeaderTag,
-    parameter logic [7:0] TrailerTag = gpf_pkg::TauTrailerTag,
-    parameter int unsigned NumPes = gpf_pkg::NumTaus,
-    parameter int unsigned DecisionDelay = gpf_pkg::TauDecisionCycle - gpf_pkg::TauEventCycle
+module gpf_tau_framer
+  import gpf_pkg::*;
+#(
+    // These three hide the package constants of the same names, which belong
+    // to the PUPPI lane.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned FrameWords = TauFrameWords,
+    parameter logic [7:0] HeaderTag = TauHeaderTag,
+    parameter logic [7:0] TrailerTag = TauTrailerTag,
+    /* verilator lint_on VARHIDDEN */
+    parameter int unsigned NumPes = NumTaus,
+    parameter int unsigned DecisionDelay = TauDecisionCycle - TauEventCycle
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input gpf_pkg::tau_t                              tau_i,
-    input logic              [gpf_pkg::TauIndexW-1:0] tau_index_i,
-    input logic                                       tau_close_i,
+    input tau_t                     tau_i,
+    input logic     [TauIndexW-1:0] tau_index_i,
+    input logic                     tau_close_i,
     // Only rel_iso of the settings, and neither the commit token nor the
     // PUPPI written bit of the record, is read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input gpf_pkg::tau_cfg_t                          cfg_i,
-    input gpf_pkg::tau_evt_t                          evt_i,
+    input tau_cfg_t                 cfg_i,
+    input tau_evt_t                 evt_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                       evt_valid_i,
+    input logic                     evt_valid_i,
 
-    output logic [gpf_pkg::WordW-1:0] tau_tdata_o,
-    output logic                      tau_tvalid_o,
-    input  logic                      tau_tready_i,
-    output logic                      tau_tlast_o,
+    output logic [WordW-1:0] tau_tdata_o,
+    output logic             tau_tvalid_o,
+    input  logic             tau_tready_i,
+    output logic             tau_tlast_o,
 
-    output gpf_pkg::tau_cnt_t cnt_o
+    output tau_cnt_t cnt_o
 );
-
-  import gpf_pkg::WordW;
-  import gpf_pkg::CrcW;
-  import gpf_pkg::TauIndexW;
-  import gpf_pkg::TauNumW;
-  import gpf_pkg::TauPtW;
-  import gpf_pkg::TauIsoW;
-  import gpf_pkg::TauRelIsoW;
-  import gpf_pkg::TauFieldW;
-  import gpf_pkg::TauCountW;
-  import gpf_pkg::TauChargeW;
-  import gpf_pkg::tau_evt_t;
-  import gpf_pkg::tau_word_t;
-  import gpf_pkg::tau_header_t;
-  import gpf_pkg::tau_cnt_t;
-  import gpf_pkg::tau_mode_e;
-  import gpf_pkg::TauModeOneProng;
-  import gpf_pkg::TauModeOneProngStrip;
-  import gpf_pkg::TauModeThreeProng;
-  import gpf_pkg::TauModeOther;
-  import gpf_pkg::SideMinus;
-  import gpf_pkg::SidePlus;
 
   localparam int unsigned NumBanks = 2;
   localparam int unsigned WordIndexW = $clog2(FrameWords);
@@ -63,9 +47,7 @@ module gpf_tau_framer #(
   `GPF_ASSERT_INIT(FrameFits, FrameWords == NumPes + 2)
   `GPF_ASSERT_INIT(IndexFits, NumPes >= 2 && NumPes <= 2 ** TauIndexW && NumPes < 2 ** TauNumW)
   `GPF_ASSERT_INIT(DecisionAfterEvent, DecisionDelay >= 1)
-  `GPF_ASSERT_INIT(
-      HeaderOnSchedule,
-      gpf_pkg::TauDecisionCycle + 3 + gpf_pkg::PortToEvent == gpf_pkg::TauHeaderPortCycle)
+  `GPF_ASSERT_INIT(HeaderOnSchedule, TauDecisionCycle + 3 + PortToEvent == TauHeaderPortCycle)
 
   // TAU WORD
   // The isolation product is taken on the close, while cfg_i still holds the

@@ -275,6 +275,17 @@ module gpf_top
     halo_cnt.lost   = halo_store_cnt.lost;
   end
 
+  // Occupancy histogram control and read path
+  logic                                hist_swap;
+  hist_widths_t                        hist_widths;
+  logic                                hist_read;
+  logic         [ $clog2(NumHist)-1:0] hist_read_hist;
+  logic         [$clog2(HistBins)-1:0] hist_read_bin;
+  logic         [        HistBinW-1:0] hist_read_data;
+  logic                                hist_pending;
+  hist_widths_t                        hist_frozen_widths;
+  logic         [      HistEventW-1:0] hist_frozen_events;
+
   gpf_regs u_regs (
       .clk_i,
       .rst_ni,
@@ -288,27 +299,36 @@ module gpf_top
       .pready_o,
       .prdata_o,
       .pslverr_o,
-      .cfg_o           (cfg),
-      .pup_cfg_o       (pup_cfg),
-      .jet_cfg_o       (jet_cfg),
-      .tau_cfg_o       (tau_cfg),
-      .commit_pending_o(commit_pending),
-      .commit_take_i   (commit_take),
-      .commit_now_o    (commit_now),
-      .evt_start_i     (evt_start),
-      .frame_done_i    (frame_done),
-      .frame_commit_i  (frame_commit),
-      .locked_i        (locked),
-      .expected_bx_i   (expected_bx),
-      .rx_cnt_i        (rx_cnt),
-      .region_cnt_i    (region_cnt),
-      .event_cnt_i     (event_cnt),
-      .pup_event_cnt_i (pup_frame_cnt),
-      .jet_cnt_i       (jet_frame_cnt),
-      .tau_cnt_i       (tau_frame_cnt),
-      .halo_cfg_o      (halo_cfg),
-      .halo_rx_cnt_i   (halo_rx_cnt),
-      .halo_cnt_i      (halo_cnt)
+      .cfg_o               (cfg),
+      .pup_cfg_o           (pup_cfg),
+      .jet_cfg_o           (jet_cfg),
+      .tau_cfg_o           (tau_cfg),
+      .commit_pending_o    (commit_pending),
+      .commit_take_i       (commit_take),
+      .commit_now_o        (commit_now),
+      .evt_start_i         (evt_start),
+      .frame_done_i        (frame_done),
+      .frame_commit_i      (frame_commit),
+      .locked_i            (locked),
+      .expected_bx_i       (expected_bx),
+      .rx_cnt_i            (rx_cnt),
+      .region_cnt_i        (region_cnt),
+      .event_cnt_i         (event_cnt),
+      .pup_event_cnt_i     (pup_frame_cnt),
+      .jet_cnt_i           (jet_frame_cnt),
+      .tau_cnt_i           (tau_frame_cnt),
+      .halo_cfg_o          (halo_cfg),
+      .halo_rx_cnt_i       (halo_rx_cnt),
+      .halo_cnt_i          (halo_cnt),
+      .hist_swap_o         (hist_swap),
+      .hist_widths_o       (hist_widths),
+      .hist_read_o         (hist_read),
+      .hist_read_hist_o    (hist_read_hist),
+      .hist_read_bin_o     (hist_read_bin),
+      .hist_read_data_i    (hist_read_data),
+      .hist_pending_i      (hist_pending),
+      .hist_frozen_widths_i(hist_frozen_widths),
+      .hist_frozen_events_i(hist_frozen_events)
   );
 
   // HALO RECEIVERS
@@ -551,11 +571,12 @@ module gpf_top
   );
 
   // PACKER
-  slot_t                     pack_slot;
-  sort_item_t [NumLanes-1:0] pack_item;
-  evt_desc_t                 pack_desc;
-  logic       [NumLanes-1:0] pack_pup_valid;
-  logic       [  CountW-1:0] pack_pup_suppressed;
+  slot_t                       pack_slot;
+  sort_item_t   [NumLanes-1:0] pack_item;
+  evt_desc_t                   pack_desc;
+  logic         [NumLanes-1:0] pack_pup_valid;
+  logic         [  CountW-1:0] pack_pup_suppressed;
+  hist_record_t                hist_record;
 
   gpf_packer u_packer (
       .clk_i,
@@ -570,7 +591,25 @@ module gpf_top
       .item_o          (pack_item),
       .desc_o          (pack_desc),
       .pup_valid_o     (pack_pup_valid),
-      .pup_suppressed_o(pack_pup_suppressed)
+      .pup_suppressed_o(pack_pup_suppressed),
+      .hist_record_o   (hist_record)
+  );
+
+  // OCCUPANCY HISTOGRAMS
+  gpf_hist u_hist (
+      .clk_i,
+      .rst_ni,
+      .record_valid_i (hist_record.valid),
+      .record_value_i (hist_record.value),
+      .swap_req_i     (hist_swap),
+      .widths_i       (hist_widths),
+      .read_req_i     (hist_read),
+      .read_hist_i    (hist_read_hist),
+      .read_bin_i     (hist_read_bin),
+      .read_data_o    (hist_read_data),
+      .pending_o      (hist_pending),
+      .frozen_widths_o(hist_frozen_widths),
+      .frozen_events_o(hist_frozen_events)
   );
 
   // SORTER
