@@ -71,6 +71,7 @@ DESC = Layout(
         ("set", 2, False),
         ("built", 7, False),
         ("suppressed", 7, False),
+        ("objects", 32, False),  # link n in bits 8n to 8n + 7
     ]
 )
 ITEM = Layout([("valid", 1, False), ("key", 24, False), ("word", 64, False)])

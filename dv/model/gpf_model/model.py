@@ -7,6 +7,7 @@ from .formats import (CAPACITY, CLOSE_PHASE, DECISION_PHASE, EM, HAD, HEADER_PHA
                       TAU_DECISION_PHASE, TAU_FRAME_WORDS, TAU_HEADER_PHASE, unpack_vertex)
 from .framer import OutputBuffer, build_frame
 from .halo import BANK_READ_PHASE, check_halo_in, receive_side, send, store_event
+from .hist import Histograms, event_values, wait_states
 from .jets import JetOutcome, build_jet_frame, run_jets
 from .linking import link_objects
 from .packer import pack, pack_puppi
@@ -26,10 +27,11 @@ class Trace:
     """What the ports showed between two resets.
 
     beats holds one list per link of (cycle, data, last, user) transfers, apb
-    the accesses as (cycle, write, address, data, strobes). out_transfers,
-    pup_transfers, jet_transfers and tau_transfers are the cycles of the words
-    accepted on the main, the PUPPI, the jet and the tau lane, or None for a
-    lane that was always ready.
+    the accesses as (cycle, write, address, data, strobes) with the first
+    cycle of the access phase, which is ready_cycle - 1 for an access under
+    way when rst_ni rose. out_transfers, pup_transfers, jet_transfers and
+    tau_transfers are the cycles of the words accepted on the main, the
+    PUPPI, the jet and the tau lane, or None for a lane that was always ready.
     halo_in maps "minus" and "plus" to the HaloBeat list of that input group in
     cycle order.
     """
@@ -102,6 +104,7 @@ class Event:
     tau_decided: bool = False
     tau_dropped: bool = False
     tau_words: list | None = None
+    hist_values: tuple = ()                          # the eight histogram values of the event
 
     @property
     def header_cycle(self):
@@ -154,11 +157,25 @@ class Result:
     halo_out: list = field(default_factory=list)     # HaloBeat of every cycle the output group is not all zero
     jet_frames: list = field(default_factory=list)
     tau_frames: list = field(default_factory=list)
+    histograms: Histograms | None = None
+    apb_waits: list = field(default_factory=list)    # wait states per access
+    records: list = field(default_factory=list)      # (phase 0, histogram values) of every started event
 
 
 def beyond_capacity(link, link_event):
     objects = link_event.received - 1 if link == MU else link_event.received
     return max(0, min(link_event.count, objects) - CAPACITY[link])
+
+
+def under_way(access, ready_cycle):
+    """An access logged in the cycle before ready_cycle was under way when rst_ni rose."""
+    return access[0] == ready_cycle - 1
+
+
+def effective_accesses(trace):
+    """The accesses with the cycle in which each is made, ready_cycle for one under way at the end of reset."""
+    return [(trace.ready_cycle, *access[1:]) if under_way(access, trace.ready_cycle) else tuple(access)
+            for access in trace.apb]
 
 
 def check_trace(trace):
@@ -173,6 +190,8 @@ def check_trace(trace):
     apb_cycles = [access[0] for access in trace.apb]
     if any(later <= earlier for earlier, later in zip(apb_cycles, apb_cycles[1:])):
         raise ValueError("APB accesses must be in distinct, increasing cycles")
+    if apb_cycles and apb_cycles[0] < trace.ready_cycle - 1:
+        raise ValueError("an APB access lies before the edge that releases pready_o")
     check_halo_in(trace.halo_in)
 
 
@@ -194,7 +213,8 @@ class Model:
                 counters.add("LOCK_LOST", cycle, cycle, cycle + STATE_SLACK)
 
         # CONFIGURATION
-        apb = run_apb_writes(trace.apb, phase0s, counters)
+        accesses = effective_accesses(trace)
+        apb = run_apb_writes(accesses, phase0s, counters)
 
         # PER-LINK COUNTS
         for link, link_result in enumerate(links):
@@ -229,12 +249,14 @@ class Model:
         jet_buffer = OutputBuffer(trace.jet_transfers, JET_FRAME_WORDS)
         tau_buffer = OutputBuffer(trace.tau_transfers, TAU_FRAME_WORDS)
         events, frames, pup_frames, jet_frames, tau_frames = [], [], [], [], []
+        records = []
         for index, start in enumerate(starts):
             config = configs[index]
             link_events = [link_result.events[index] for link_result in links]
             side_events = [sides[side][index] for side in SIDES]
             event = self.build_event(start, config, link_events, counters, side_events)
             counters.add("EVENTS", start.phase0, start.phase0, start.phase0 + STATE_SLACK)
+            records.append((start.phase0, event.hist_values))
             decision = event.decision_cycle
             if decision > end:
                 continue
@@ -278,15 +300,18 @@ class Model:
             events.append(event)
 
         # APB READS
-        responses = self.answer_reads(trace, apb, counters, cadence)
+        histograms = Histograms(records, apb.swap_requests, apb.hist_widths)
+        responses = self.answer_reads(accesses, apb, counters, cadence, histograms)
         reads = [response for access, response in zip(trace.apb, responses) if not access[1]]
+        waits = [wait_states(access[1], access[2], under_way(access, trace.ready_cycle)) for access in trace.apb]
 
         settled = {name: counters.nominal(name, end + 1) for name in COUNTER_NAMES}
         unsettled = {name for name in COUNTER_NAMES if counters.read(name, end + 1) is None}
         return Result(events=events, frames=frames, counters=settled, apb_reads=reads, lock_log=cadence.lock_log,
                       apb_responses=responses, unsettled=unsettled, started=len(starts),
                       commit_busy=apb.tracker.busy, commit_pending=apb.tracker.pending, pup_frames=pup_frames,
-                      halo_out=sending.beats, jet_frames=jet_frames, tau_frames=tau_frames)
+                      halo_out=sending.beats, jet_frames=jet_frames, tau_frames=tau_frames,
+                      histograms=histograms, apb_waits=waits, records=records)
 
     def build_event(self, start, config, link_events, counters, side_events=()):
         # STORES
@@ -348,6 +373,7 @@ class Model:
         event.pup_emitted_words = emitted_words
         event.jet = run_jets(emitted_words, len(emitted_words), config)
         event.tau = run_taus(emitted_words, len(emitted_words), config)
+        event.hist_values = event_values(event)
         return event
 
     def count_exchange(self, start, side_events, logs, counters):
@@ -398,14 +424,14 @@ class Model:
         counters.add("TAU_ISOLATED", decision, amount=event.tau.isolated_count)
         counters.add("TAU_LOST_SEEDS", decision, amount=len(event.tau.lost_seeds))
 
-    def answer_reads(self, trace, apb, counters, cadence):
+    def answer_reads(self, accesses, apb, counters, cadence, histograms=None):
         locked = Timeline()
         for cycle, kind in cadence.lock_log:
             locked.set(cycle, cycle + STATE_SLACK, None)
             locked.set(cycle + STATE_SLACK + 1, None, 1 if kind == "lock" else 0)
 
         responses = []
-        for (cycle, write, address, _data, _strobes), decided in zip(trace.apb, apb.responses):
+        for (cycle, write, address, _data, _strobes), decided in zip(accesses, apb.responses):
             if write:
                 responses.append(decided)
                 continue
@@ -413,7 +439,9 @@ class Model:
             if register is None:
                 responses.append((0, 1))
                 continue
-            value = self.read_value(register, cycle, apb, counters, locked, cadence)
+            value = None if histograms is None else histograms.read(address, cycle)
+            if value is None:
+                value = self.read_value(register, cycle, apb, counters, locked, cadence)
             responses.append(None if value is None else (value, 0))
         return responses
 

@@ -2,6 +2,7 @@ import bisect
 from dataclasses import dataclass, field
 
 from .formats import DECISION_PHASE, LINKS
+from .hist import HISTOGRAMS, RESET_WIDTHS, STATUS_WIDTHS_LOW, window_address
 
 COUNTER_MAX = 0xFFFFFFFF
 ADDRESS_MASK = 0xFFC
@@ -21,7 +22,7 @@ class Field:
 class Register:
     name: str
     offset: int
-    access: str           # RO, RW (action bits), S (shadow), CNT (counter)
+    access: str           # RO, RW (action bits), S (shadow), CNT (counter), WIN (histogram window)
     fields: tuple = ()
 
     @property
@@ -60,12 +61,19 @@ FLAG_COUNTERS = {"bx_mismatch": "BX_MISMATCH", "truncated": "TRUNCATED", "overlo
 
 REGISTERS = [
     Register("ID", 0x000, "RO", (Field("id", 0, 32, 0x47504643),)),
-    Register("VERSION", 0x004, "RO", (Field("version", 0, 32, 0x00010400),)),
+    Register("VERSION", 0x004, "RO", (Field("version", 0, 32, 0x00010500),)),
     Register("CTRL", 0x008, "RW", (Field("cnt_clear", 0, 1, 0),)),
     Register("COMMIT", 0x00C, "RW", (Field("commit", 0, 1, 0),)),
     Register("STATUS", 0x010, "RO", (Field("locked", 0, 1, 0), Field("commit_busy", 1, 1, 0),
                                       Field("commit_pending", 2, 1, 0))),
     Register("EXPECTED_BX", 0x014, "RO", (Field("expected_bx", 0, 12, 0),)),
+    Register("HIST_CTRL", 0x018, "RW", (Field("swap", 0, 1, 0),)),
+    Register("HIST_WIDTHS", 0x01C, "RW", tuple(Field(f"width{h}", 2 * h, 2, RESET_WIDTHS[h])
+                                                for h in range(HISTOGRAMS))),
+    Register("HIST_STATUS", 0x020, "RO", (Field("pending", 0, 1, 0),)
+             + tuple(Field(f"frozen_width{h}", STATUS_WIDTHS_LOW + 2 * h, 2, RESET_WIDTHS[h])
+                     for h in range(HISTOGRAMS))),
+    Register("HIST_EVENTS", 0x024, "RO", (Field("events", 0, 32, 0),)),
     _shadow("REGION_CENTER", 0x040, Field("center_eta", 0, 12, 0, True), Field("center_phi", 16, 11, 0, True)),
     _shadow("REGION_CORE", 0x044, Field("core_eta_half", 0, 9, 172), Field("core_phi_half", 16, 9, 80)),
     _shadow("REGION_HALO", 0x048, Field("halo_eta", 0, 9, 72), Field("halo_phi", 16, 9, 72)),
@@ -113,6 +121,8 @@ REGISTERS += [Register(name, 0x300 + 4 * index, "CNT") for index, name in enumer
 REGISTERS += [Register(name, HALO_COUNTER_BASE + 4 * index, "CNT") for index, name in enumerate(HALO_COUNTERS)]
 REGISTERS += [Register(name, JET_COUNTER_BASE + 4 * index, "CNT") for index, name in enumerate(JET_COUNTERS)]
 REGISTERS += [Register(name, TAU_COUNTER_BASE + 4 * index, "CNT") for index, name in enumerate(TAU_COUNTERS)]
+REGISTERS += [Register(f"HIST_WINDOW{h}_{b}", window_address(h, b), "WIN", (Field("bin", 0, 32, 0),))
+              for h in range(HISTOGRAMS) for b in range(32)]
 
 BY_OFFSET = {register.offset: register for register in REGISTERS}
 BY_NAME = {register.name: register for register in REGISTERS}
@@ -244,6 +254,8 @@ class CounterBank:
 class ApbOutcome:
     responses: list = field(default_factory=list)     # per access, (prdata or None, pslverr or None)
     commits: list = field(default_factory=list)       # (cycle, shadow snapshot)
+    swap_requests: list = field(default_factory=list)  # access cycles of accepted SWAP writes
+    hist_widths: list = field(default_factory=list)   # (access cycle, value) of accepted HIST_WIDTHS writes
 
 
 def decode(address):
@@ -318,7 +330,7 @@ def run_apb_writes(accesses, phase0s, counters):
                 counters.add("APB_ERRORS", cycle)
             continue
 
-        if register is None or register.access in ("RO", "CNT"):
+        if register is None or register.access in ("RO", "CNT", "WIN"):
             counters.add("APB_ERRORS", cycle)
             outcome.responses.append((0, 1))
             continue
@@ -338,6 +350,11 @@ def run_apb_writes(accesses, phase0s, counters):
             tracker.commit(cycle)
         elif register.name == "CTRL" and strobes & 1 and data & 1:
             counters.clears.append(cycle)
+        elif register.name == "HIST_CTRL" and strobes & 1 and data & 1:
+            outcome.swap_requests.append(cycle)
+        elif register.name == "HIST_WIDTHS":
+            previous = outcome.hist_widths[-1][1] if outcome.hist_widths else register.reset
+            outcome.hist_widths.append((cycle, merge_strobes(previous, data, strobes, register.mask)))
 
     outcome.tracker = tracker
     outcome.history = history

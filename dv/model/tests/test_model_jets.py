@@ -487,7 +487,7 @@ def test_register_map_and_version():
            write(7, JET_HT, 0xFFFFFFFF), read(8, JET_HT), write(9, JET_SEED, 0xFFFFFFFF, 0x1), read(10, JET_SEED),
            write(11, JET_FRAMES, 1), read(12, 0x314)]
     result = run_stream([EventObjects(bx=0)], apb=apb)
-    assert result.apb_responses[:5] == [(0x00010400, 0), (20, 0), (8404, 0), ((550 << 16) | 120, 0), (0, 1)]
+    assert result.apb_responses[:5] == [(0x00010500, 0), (20, 0), (8404, 0), ((550 << 16) | 120, 0), (0, 1)]
     assert result.apb_responses[5] == (0, 1)
     assert result.apb_responses[7] == (0x07FFFFFF, 0) and result.apb_responses[9] == (0xFF, 0)
     assert result.apb_responses[10] == (0, 1) and result.apb_responses[11] == (3, 0)

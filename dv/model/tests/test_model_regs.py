@@ -31,22 +31,22 @@ def write(cycle, address, data, strobes=0xF):
 def test_reset_values_and_constants():
     addresses = [0x000, 0x004, 0x008, 0x00C, 0x040, 0x044, 0x048, 0x04C, 0x050, 0x064, 0x068, 0x06C, 0x070,
                  0x074, 0x080, 0x084, 0x088, 0x090, 0x0A0, 0x100, 0x13C, 0x140, 0x17C, 0x0B0, 0x0B4, 0x0B8, 0x0BC,
-                 0x0C0, 0x0C4, 0x08C, 0x0C8, 0x0CC, 0x0D0, 0x0D4, 0x0D8, 0x0DC]
+                 0x0C0, 0x0C4, 0x08C, 0x0C8, 0x0CC, 0x0D0, 0x0D4, 0x0D8, 0x0DC, 0x018, 0x01C, 0x020, 0x024]
     result = run([read(1 + index, address) for index, address in enumerate(addresses)], event_count=1)
-    expected = [0x47504643, 0x00010400, 0, 0, 0, (80 << 16) | 172, (72 << 16) | 72, (26 << 16) | 1, 4,
+    expected = [0x47504643, 0x00010500, 0, 0, 0, (80 << 16) | 172, (72 << 16) | 72, (26 << 16) | 1, 4,
                 (573 << 16) | 344, 688, (12 << 16) | 8, (24 << 16) | 16, 2101, (8 << 8) | 8, 0x20,
                 (4727 << 16) | 5, 1024, 512, 16, 16 + 8 * 15, 8, 8 + 4 * 15, 16 << 16, 4, 4, 4, 4, 4, 0, 20, 8404,
-                (550 << 16) | 120, 20, (8404 << 16) | 525, 64]
+                (550 << 16) | 120, 20, (8404 << 16) | 525, 64, 0, 0x6A01, 0x6A01 << 16, 0]
     assert result.apb_reads == [(value, 0) for value in expected]
 
 
 def test_unmapped_and_read_only_accesses():
-    apb = [read(1, 0x018), read(2, 0x0E0), read(3, 0x224), write(4, 0x000, 5), write(5, 0x300, 5),
-           write(6, 0x3FC, 5), read(7, 0x001), read(9, APB_ERRORS)]
+    apb = [read(1, 0x028), read(2, 0x0E0), read(3, 0x224), write(4, 0x000, 5), write(5, 0x300, 5),
+           write(6, 0x3FC, 5), read(7, 0x001), read(8, 0x03C), read(10, APB_ERRORS)]
     result = run(apb, event_count=1)
-    assert result.apb_responses[:7] == [(0, 1), (0, 1), (0, 1), (0, 1), (0, 1), (0, 1), (0x47504643, 0)]
-    assert result.apb_reads[-1] == (6, 0)
-    assert result.counters["APB_ERRORS"] == 6
+    assert result.apb_responses[:8] == [(0, 1), (0, 1), (0, 1), (0, 1), (0, 1), (0, 1), (0x47504643, 0), (0, 1)]
+    assert result.apb_reads[-1] == (7, 0)
+    assert result.counters["APB_ERRORS"] == 7
 
 
 def test_strobes_and_unlisted_bits():
