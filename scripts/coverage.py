@@ -34,6 +34,7 @@ UNITS = {
     "gpf_tau_chain": ["gpf_tau_chain", "gpf_tau_pe"],
     "gpf_tau_framer": ["gpf_tau_framer"],
     "gpf_packer": ["gpf_packer"],
+    "gpf_hist": ["gpf_hist"],
     "gpf_link_rx": ["gpf_link_rx"],
     "gpf_puppi_vertex": ["gpf_puppi_vertex"],
     "gpf_cadence": ["gpf_cadence"],

@@ -21,6 +21,7 @@ cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 # Checkers bound into a unit, compiled into every build that holds the unit
 CHECKERS = {
+    "gpf_hist.sv": REPO / "dv" / "tests" / "checks" / "gpf_hist_checks.sv",
     "gpf_jet_chain.sv": REPO / "dv" / "tests" / "checks" / "gpf_jet_chain_checks.sv",
     "gpf_link_rx.sv": REPO / "dv" / "tests" / "checks" / "gpf_link_rx_checks.sv",
     "gpf_regs.sv": REPO / "dv" / "tests" / "checks" / "gpf_regs_checks.sv",

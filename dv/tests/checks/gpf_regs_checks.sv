@@ -152,7 +152,37 @@ module gpf_regs_checks
     end
   end
 
+  // HISTOGRAM ACCESSES
+  // HIST_CTRL (0x018) and HIST_WIDTHS (0x01C) are never refused. A window read
+  // (0x400 to 0x7FC) waits two cycles, counted from an access phase whose setup
+  // phase was seen out of reset.
+  localparam logic [9:0] HistCtrlWord = 10'h006;
+  localparam logic [9:0] HistWidthsWord = 10'h007;
+
+  logic       hist_write;
+  logic       window_read;
+  logic       setup_seen_q;
+  logic [1:0] waited_q;
+
+  assign hist_write = psel_i && penable_i && pready_o && pwrite_i &&
+                      paddr_i[11:2] inside {HistCtrlWord, HistWidthsWord};
+  assign window_read = psel_i && penable_i && !pwrite_i && paddr_i[11:10] == 2'b01;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_seen_q <= 1'b0;
+      waited_q     <= '0;
+    end else begin
+      setup_seen_q <= (psel_i && !penable_i) || (setup_seen_q && psel_i && penable_i && !pready_o);
+      if (psel_i && penable_i && !pready_o) waited_q <= waited_q + 2'(waited_q != 2'd3);
+      else waited_q <= '0;
+    end
+  end
+
   // ASSERTIONS
+  `GPF_ASSERT(HistControlAccepted, !hist_write || !pslverr_o, clk_i, check_rst_n)
+  `GPF_ASSERT(WindowReadWaitsTwo, !(window_read && setup_seen_q) || pready_o == (waited_q >= 2'd2),
+              clk_i, check_rst_n)
   `GPF_ASSERT(ShadowAtCommit, !(busy_q || now_q || commit_now_o) || shadow == committed_q, clk_i,
               check_rst_n)
   `GPF_ASSERT(EventConfigAtStart, !evt_start_i || event_cfg == expected_cfg, clk_i, check_rst_n)

@@ -30,8 +30,10 @@ module tb_regionizer
     input logic                    commit_now_i,
 
     // EXCHANGE
-    input halo_cfg_t                              halo_cfg_i,
-    input halo_obj_t [NumSides-1:0][NumLinks-1:0] xobj_i,
+    input halo_cfg_t                                halo_cfg_i,
+    input halo_obj_t   [NumSides-1:0][NumLinks-1:0] xobj_i,
+    input logic                                     rx_path_i,   // objects from the receive units
+    input halo_group_t [NumSides-1:0]               halo_i,
 
     // TRACK STREAM
     output slot_t        trk_slot_o,
@@ -68,8 +70,9 @@ module tb_regionizer
   // The receive units drive the exchange objects from reset flops. The raw
   // inputs are random at time zero and would write the side track RAMs.
   halo_obj_t [NumSides-1:0][NumLinks-1:0] xobj;
+  halo_obj_t [NumSides-1:0][NumLinks-1:0] rx_obj;
 
-  assign xobj = unit_rst_n ? xobj_i : '0;
+  assign xobj = !unit_rst_n ? '0 : rx_path_i ? rx_obj : xobj_i;
 
   cfg_t cfg;
 
@@ -81,6 +84,31 @@ module tb_regionizer
     cfg.core_phi_half = core_phi_half_i;
     cfg.halo_eta      = halo_eta_i;
     cfg.halo_phi      = halo_phi_i;
+  end
+
+  // RECEIVE UNITS
+  logic         [NumSides-1:0] rx_enable;
+  logic         [NumSides-1:0] unused_flag_valid;
+  logic         [NumSides-1:0] unused_flag;
+  halo_rx_cnt_t [NumSides-1:0] unused_rx_cnt;
+
+  assign rx_enable = {halo_cfg_i.rx_plus, halo_cfg_i.rx_minus};
+
+  for (genvar side = 0; side < NumSides; side++) begin : gen_rx
+    gpf_halo_rx u_rx (
+        .clk_i       (clk_i),
+        .rst_ni      (unit_rst_n),
+        .halo_i      (halo_i[side]),
+        .evt_start_i (evt_start_i),
+        .evt_ctx_i   (evt_ctx_i),
+        .cfg_i       (cfg),
+        .rx_enable_i (rx_enable[side]),
+        .commit_now_i(commit_now_i),
+        .obj_o       (rx_obj[side]),
+        .flag_valid_o(unused_flag_valid[side]),
+        .flag_o      (unused_flag[side]),
+        .cnt_o       (unused_rx_cnt[side])
+    );
   end
 
   // The two units wired as in the top level

@@ -34,7 +34,16 @@ module tb_regs
     output jet_cfg_t                    jet_cfg_o,
     input  jet_cnt_t                    jet_cnt_i,
     output tau_cfg_t                    tau_cfg_o,
-    input  tau_cnt_t                    tau_cnt_i
+    input  tau_cnt_t                    tau_cnt_i,
+    output logic                        hist_swap_o,
+    output hist_widths_t                hist_widths_o,
+    output logic                        hist_read_o,
+    output logic         [         2:0] hist_read_hist_o,
+    output logic         [         4:0] hist_read_bin_o,
+    input  logic         [        31:0] hist_read_data_i,
+    input  logic                        hist_pending_i,
+    input  hist_widths_t                hist_frozen_widths_i,
+    input  logic         [        31:0] hist_frozen_events_i
 );
 
   // With random initial state the first evaluation can show a clock edge
@@ -79,7 +88,16 @@ module tb_regs
       .jet_cfg_o,
       .jet_cnt_i,
       .tau_cfg_o,
-      .tau_cnt_i
+      .tau_cnt_i,
+      .hist_swap_o,
+      .hist_widths_o,
+      .hist_read_o,
+      .hist_read_hist_o,
+      .hist_read_bin_o,
+      .hist_read_data_i,
+      .hist_pending_i,
+      .hist_frozen_widths_i,
+      .hist_frozen_events_i
   );
 
 endmodule

@@ -21,7 +21,8 @@ from test_regs import REG, arm_reset
 HERE = Path(__file__).parent
 FRONT_RTL = ["gpf_pkg.sv", "gpf_cadence.sv", "gpf_link_rx.sv"]
 REGS_RTL = ["gpf_pkg.sv", "gpf_counter.sv", "gpf_regs_counters.sv", "gpf_regs.sv"]
-REGS_TESTS = ["shadow_write_after_commit", "event_after_immediate_commit", "status_around_commit"]
+REGS_TESTS = ["shadow_write_after_commit", "event_after_immediate_commit", "status_around_commit",
+              "hist_accesses"]
 SLOTS_RTL = ["gpf_pkg.sv", "gpf_store_slots.sv"]
 SLOTS_CAPACITY = 4
 JET_RTL = ["gpf_pkg.sv", "gpf_cone_test.sv", "gpf_jet_pe.sv", "gpf_jet_chain.sv"]
@@ -91,6 +92,20 @@ REFUSAL_FAULT = (
     "rtl/gpf_regs.sv",
     "(pwrite_i & guarded & busy_q)",
     "(pwrite_i & guarded)",
+)
+
+# HIST_CTRL is guarded like COMMIT, so a swap request is refused while a commit is busy
+HIST_CONTROL_FAULT = (
+    "rtl/gpf_regs.sv",
+    "assign guarded = shadow | commit_select;",
+    "assign guarded = shadow | commit_select | hist_ctrl_select;",
+)
+
+# A window read is requested again in its second wait, so ready never rises
+WINDOW_WAIT_FAULT = (
+    "rtl/gpf_regs.sv",
+    "& (!penable_i | (!pready_q & !hist_read_q & !window_wait_q));",
+    "& (!penable_i | (!pready_q & !hist_read_q));",
 )
 
 # Store slot faults, each with the check of gpf_store_slots_checks that must fire
@@ -377,6 +392,52 @@ TAU_FRAMER_FAULTS = {
 }
 
 
+# Histogram faults, each with the check of gpf_hist_checks that must fire on the histogram stimulus
+HIST_RTL = ["gpf_pkg.sv", "gpf_ram_1r1w.sv", "gpf_hist.sv"]
+HIST_FAULTS = {
+    # An odd bin reads the even bin of its word
+    "ReadFrozenBin": (
+        "else if (read_upper_q) read_data_q <= read_word[RamW-1:BinW];",
+        "else if (read_upper_q) read_data_q <= read_word[BinW-1:0];",
+    ),
+    # The event count of the bank made live is not cleared
+    "FrozenEventCount": (
+        "live_events_q   <= '0;\n        frozen_events_q <= live_events_q;",
+        "frozen_events_q <= live_events_q;",
+    ),
+    # The frozen bank shows the widths of the swap cycle, those of the new live bank
+    "FrozenWidths": (
+        "frozen_widths_q <= live_widths_q;",
+        "frozen_widths_q <= widths_i;",
+    ),
+    # Updates are written to both banks
+    "FrozenHeld": (
+        "assign bank_we    = write_q && bank_live;",
+        "assign bank_we    = write_q;",
+    ),
+    # The read-modify-write of the last histogram is never issued
+    "BinsSumToEvents": (
+        "issue_more_q <= issue_hist_q != LastHist;",
+        "issue_more_q <= issue_hist_q + 1'b1 != LastHist;",
+    ),
+    # A request in the record cycle is made at once
+    "SwapOnRule": (
+        "assign in_flight = record_valid_i || issue_more_q || write_q;",
+        "assign in_flight = issue_more_q || write_q;",
+    ),
+    # A request held high keeps a waiting swap waiting
+    "SwapWithinBound": (
+        "assign in_flight = record_valid_i || issue_more_q || write_q;",
+        "assign in_flight = record_valid_i || issue_more_q || write_q || (pending_q && swap_req_i);",
+    ),
+    # A swap is made in the cycle of the last write
+    "NoSwapInUpdate": (
+        "assign in_flight = record_valid_i || issue_more_q || write_q;",
+        "assign in_flight = record_valid_i || issue_more_q;",
+    ),
+}
+
+
 # FRONT STIMULUS
 @cocotb.test()
 async def missing_headers(dut):
@@ -484,6 +545,46 @@ async def status_around_commit(dut):
     await idle(dut, 2)
     await read(dut, "STATUS")
     await idle(dut, 2)
+
+
+async def window_read(dut, address, waits_max=6):
+    """A window read held until pready_o, given up after waits_max cycles without it."""
+    dut.paddr_i.value = address
+    dut.pwrite_i.value = 0
+    dut.psel_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    for _ in range(waits_max + 1):
+        await FallingEdge(dut.clk_i)
+        ready = int(dut.pready_o.value)
+        await RisingEdge(dut.clk_i)
+        if ready:
+            break
+    dut.psel_i.value = 0
+    dut.penable_i.value = 0
+
+
+@cocotb.test()
+async def hist_accesses(dut):
+    # HIST_CTRL and HIST_WIDTHS are written while idle and while a commit is busy, and window
+    # reads wait for their data
+    dut.hist_read_data_i.value = 0
+    dut.hist_pending_i.value = 0
+    dut.hist_frozen_widths_i.value = REG["HIST_WIDTHS"].reset
+    dut.hist_frozen_events_i.value = 0
+    await start_regs(dut)
+    await write(dut, "HIST_WIDTHS", 0x1234)
+    await write(dut, "HIST_CTRL", 1)
+    await window_read(dut, 0x400)
+    await pulse(dut, evt_start_i=1)
+    await write(dut, "COMMIT", 1)
+    await write(dut, "HIST_CTRL", 1)
+    await write(dut, "HIST_WIDTHS", 0x00AB)
+    await window_read(dut, 0x7FC)
+    await read(dut, "STATUS")
+    await window_read(dut, 0x5A4)
+    await pulse(dut, frame_done_i=1)
+    await idle(dut, 4)
 
 
 # STORE SLOT STIMULUS
@@ -606,6 +707,62 @@ async def tau_framer_events(dut):
         if (cycle - 20) % CADENCE == TAU_RECORD_DELAY + 6 and rng.random() < 0.5:
             stall_until = cycle + rng.randrange(100)
         dut.tau_tready_i.value = int(cycle >= stall_until)
+
+
+# HISTOGRAM STIMULUS
+# Records 10 to 49 cycles apart, so never closer than the update and one idle
+# cycle, swap requests alone, in bursts and held, new widths now and then, and
+# window reads of every bin, a histogram at a time and often read again.
+# Nothing is checked here.
+HIST_CYCLES = 8000
+HIST_GAPS = (10, 11, 12, 20, 48, 49)
+
+
+@cocotb.test()
+async def hist_events(dut):
+    rng = random.Random(0x4157)
+    histograms = len(dut.frozen_widths_o) // 2
+    bins = 1 << len(dut.read_bin_i)
+    value_w = len(dut.record_value_i) // histograms
+    for name in ("record_valid_i", "record_value_i", "swap_req_i", "widths_i", "read_req_i",
+                 "read_hist_i", "read_bin_i"):
+        getattr(dut, name).value = 0
+    await arm_reset(dut)
+    start_clock(dut.clk_i)
+    cocotb.start_soon(watchdog(dut.clk_i, HIST_CYCLES + 100, "histogram stimulus"))
+    for _ in range(4):
+        await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+
+    next_record = 5
+    swap_until = -1
+    sweep = 0
+    for cycle in range(HIST_CYCLES):
+        await FallingEdge(dut.clk_i)
+        record = cycle == next_record
+        if record:
+            next_record += rng.choice(HIST_GAPS)
+        values = [rng.choice((rng.randrange(64), rng.randrange(1 << value_w))) for _ in range(histograms)]
+        dut.record_valid_i.value = int(record)
+        dut.record_value_i.value = sum(value << (value_w * h) for h, value in enumerate(values))
+        if rng.random() < 0.01:
+            swap_until = cycle + rng.choice((0, 0, 0, 1, 3, 12))
+        dut.swap_req_i.value = int(cycle <= swap_until)
+        if cycle % 37 == 0:
+            dut.widths_i.value = rng.getrandbits(2 * histograms)
+        reading = rng.random() < 0.95
+        dut.read_req_i.value = int(reading)
+        if reading and rng.random() < 0.3:
+            position = (sweep // bins) * bins + rng.randrange(bins)
+        else:
+            position = sweep
+            sweep = (sweep + reading) % (histograms * bins)
+        dut.read_hist_i.value = position // bins
+        dut.read_bin_i.value = position % bins
+    dut.record_valid_i.value = 0
+    dut.swap_req_i.value = 0
+    dut.read_req_i.value = 0
+    await RisingEdge(dut.clk_i)
 
 
 # FAULTED COPIES
@@ -731,6 +888,8 @@ REGS_FAULTS = {
     "pending": (PENDING_FAULT, "event_after_immediate_commit", "PendingAfterCommit"),
     "busy": (BUSY_FAULT, "status_around_commit", "BusyAfterCommit"),
     "guarded_write": (REFUSAL_FAULT, "event_after_immediate_commit", "GuardedWriteAccepted"),
+    "hist_control": (HIST_CONTROL_FAULT, "hist_accesses", "HistControlAccepted"),
+    "window_wait": (WINDOW_WAIT_FAULT, "hist_accesses", "WindowReadWaitsTwo"),
 }
 
 
@@ -828,3 +987,36 @@ def test_tau_framer_check_fires(tmp_path, capfd, no_coverage, check):
         )
     failed = {name for _, name in failed_assertions(capfd.readouterr().out)}
     assert f"gpf_tau_framer.u_checks.{check}" in failed, sorted(failed)
+
+
+def test_hist_passes_unmodified():
+    run_cocotb(
+        name="hist/faults_hist",
+        toplevel="gpf_hist",
+        test_module="test_assertion_faults",
+        filelist=None,
+        sources=[f"rtl/{file}" for file in HIST_RTL],
+        build_args=["-j", "2"],
+        testcase="hist_events",
+        plusargs=TIME_ZERO_PLUSARGS,
+    )
+
+
+@pytest.mark.parametrize("check", list(HIST_FAULTS))
+def test_hist_check_fires(tmp_path, capfd, no_coverage, check):
+    old, new = HIST_FAULTS[check]
+    rtl = faulted_copy(tmp_path, ("rtl/gpf_hist.sv", old, new))
+    with pytest.raises(AssertionError):
+        run_cocotb(
+            name=f"faults/hist_{check}",
+            toplevel="gpf_hist",
+            test_module="test_assertion_faults",
+            filelist=None,
+            sources=[rtl / file for file in HIST_RTL],
+            includes=[rtl / "include"],
+            build_args=["-j", "2"],
+            testcase="hist_events",
+            plusargs=[*TIME_ZERO_PLUSARGS, f"+verilator+error+limit+{ERROR_LIMIT}"],
+        )
+    failed = {name for _, name in failed_assertions(capfd.readouterr().out)}
+    assert f"gpf_hist.u_checks.{check}" in failed, sorted(failed)

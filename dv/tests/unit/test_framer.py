@@ -7,6 +7,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
+from common.fields import DESC
 from common.runner import run_cocotb, start_clock, watchdog
 
 # Schedule of doc/microarchitecture.rst, in event cycles
@@ -66,17 +67,20 @@ class EventData:
         # Halo flags, minus in bit 0 and plus in bit 1, and their report cycle, set by the bench
         self.halo = 0
         self.flag_cycle = FLAG_CYCLE
+        # Class counts of the histograms, which must not reach the frame either
+        self.objects = rng.getrandbits(32)
 
     def desc_value(self):
         flags = sum(f << (5 * n) for n, f in enumerate(self.flags))
         return (
-            (self.bx << 38)
-            | (flags << 18)
-            | (self.vtx_missing << 17)
-            | (self.commit << 16)
-            | (self.set << 14)
-            | (self.built << 7)
-            | self.desc_suppressed
+            (self.bx << 70)
+            | (flags << 50)
+            | (self.vtx_missing << 49)
+            | (self.commit << 48)
+            | (self.set << 46)
+            | (self.built << 39)
+            | (self.desc_suppressed << 32)
+            | self.objects
         )
 
     def tap(self, slot):
@@ -127,6 +131,7 @@ class Bench:
 
     async def reset(self):
         dut = self.dut
+        assert len(dut.desc_i) == DESC.width, "evt_desc_t layout differs from the package"
         dut.rst_ni.value = 0
         dut.drain_first_i.value = 0
         dut.drain_active_i.value = 0

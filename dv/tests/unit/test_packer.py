@@ -16,6 +16,10 @@ WINDOW_SLOTS = 40
 NUM_TRACKS = 32
 CADENCE = 48
 PACKER_DEPTH = 4
+NUM_LINKS = 4
+NUM_HIST = 8
+HIST_VALUE_MAX = 255
+RECORD_DELAY = 1  # record in the cycle after the last output slot
 
 # REFERENCE RULES
 # Output candidate word, zero suppression, PUPPI selection and sort key as the
@@ -61,6 +65,17 @@ def pack_candidate(cand, cfg):
     return word, key, reasons
 
 
+def hist_values(objects, built, suppressed, pup_suppressed, pv_charged):
+    """The eight histogram values of an event, h = 0 to 7."""
+    values = [(objects >> (8 * link)) & 0xFF for link in range(NUM_LINKS)]
+    values += [built, built - suppressed, built - pup_suppressed, pv_charged]
+    return [min(HIST_VALUE_MAX, value) for value in values]
+
+
+def record_word(values):
+    return 1 << (8 * NUM_HIST) | sum(value << (8 * h) for h, value in enumerate(values))
+
+
 def puppi_selected(cand, cfg):
     """PUPPI stream selection, independent of chs_enable and of the main thresholds."""
     pt = min(16383, (cand["pt"] + 1) >> 1)
@@ -80,6 +95,7 @@ WEIGHT_CORNERS = [0, 1, 15, 16, 17, 25, 26, 27, 255, 256, 257, 511]
 CENTER_ETA_CORNERS = [-2048, -2047, -1537, -1536, -1535, 0, 1535, 1536, 1537, 2047]
 CENTER_PHI_CORNERS = [-1024, -721, -720, -719, -208, 0, 208, 719, 720, 1023]
 THRESHOLD_CORNERS = [0, 1, 4, 5, 100, 16383]
+OBJECT_CORNERS = [0, 1, 4, 24, 32, 100, 128, 254, 255]
 
 
 def pick(rng, corners, low, high, corner_share):
@@ -109,12 +125,13 @@ def pup_cfg_value(cfg):
 def random_cand(rng, lane, slot, corner_share):
     if lane == 0 and slot >= NUM_TRACKS:
         return {"valid": 0}
+    # Lane 1 carries neutral hadrons and photons only, as the arbiter drives it
     return {
         "valid": int(rng.random() < 0.85),
         "pt": pick(rng, PT_CORNERS, 0, 4000, corner_share),
         "eta": pick(rng, LOCAL_CORNERS, -512, 511, corner_share),
         "phi": pick(rng, LOCAL_CORNERS, -512, 511, corner_share),
-        "id": rng.randint(0, 7),
+        "id": rng.randint(0, 7) if lane == 0 else rng.randint(0, 1),
         "index": rng.randint(0, 71),
         "z0": pick(rng, Z0_CORNERS, -2048, 2047, corner_share),
         "d0": rng.randint(-128, 127),
@@ -139,6 +156,7 @@ def make_events(rng, count, corner_share):
             "set": number % 3,
             "built": built,
             "suppressed": rng.getrandbits(7),
+            "objects": pack_array([pick(rng, OBJECT_CORNERS, 0, 255, corner_share) for _ in range(NUM_LINKS)], 8),
         }
         events.append(
             {
@@ -233,6 +251,7 @@ def expected_outputs(events, initial_cfg):
     drive = {}
     expect = {}
     finals = []
+    records = {}
     coverage = Coverage()
     active = dict(initial_cfg)
     shadow = dict(initial_cfg)
@@ -244,6 +263,8 @@ def expected_outputs(events, initial_cfg):
             active = shadow
         suppressed = 0
         pup_suppressed = 0
+        built = 0
+        pv_charged = 0
         for slot, lanes in enumerate(event["lanes"]):
             cycle = first + slot
             if slot == WINDOW_SLOTS // 2 and event["shadow_midway"] is not None:
@@ -264,30 +285,37 @@ def expected_outputs(events, initial_cfg):
                 coverage.sample(cand, active, reasons, pup)
                 suppressed += bool(reasons)
                 pup_suppressed += not pup
+                built += 1
+                pv_charged += cand["id"] >= 2 and bool(cand["pv"])
                 items.append({"main": not reasons, "pup": pup, "key": key, "word": word})
             expect[cycle + PACKER_DEPTH] = {"slot": drive[cycle]["slot"], "items": items}
         final = dict(event["desc"], suppressed=suppressed)
-        finals.append((first + PACKER_DEPTH, first + PACKER_DEPTH + WINDOW_SLOTS - 1, final, pup_suppressed))
+        last_out = first + PACKER_DEPTH + WINDOW_SLOTS - 1
+        finals.append((first + PACKER_DEPTH, last_out, final, pup_suppressed))
+        values = hist_values(event["desc"]["objects"], built, suppressed, pup_suppressed, pv_charged)
+        records[last_out + RECORD_DELAY] = values
         if event["commit_now_after"]:
             # Shadow rewritten and committed at once while nothing is in flight
             shadow = random_cfg(random.Random(event["desc"]["bx"]), 0.5)
             commit_cycle = first + WINDOW_SLOTS + 20
             drive[commit_cycle] = {"commit_now": True, "cfg": shadow}
             active = shadow
-    return drive, expect, finals, coverage
+    return drive, expect, finals, records, coverage
 
 
 async def run_events(dut, seed, corner_share, count, corners):
     rng = random.Random(seed)
     initial_cfg = random_cfg(rng, corner_share)
     events = make_events(rng, count, corner_share)
-    drive, expect, finals, coverage = expected_outputs(events, initial_cfg)
+    drive, expect, finals, records, coverage = expected_outputs(events, initial_cfg)
     last_cycle = max(max(drive), max(expect)) + 10
 
     assert len(dut.cfg_i) == CFG.width, "cfg_t layout differs from the package"
     assert len(dut.pup_cfg_i) == PUP_CFG.width, "pup_cfg_t layout differs from the package"
     assert len(dut.lane_i) == NUM_LANES * LANE.width, "lane_t layout differs from the package"
     assert len(dut.item_o) == NUM_LANES * ITEM.width, "sort_item_t layout differs from the package"
+    assert len(dut.desc_i) == DESC.width, "evt_desc_t layout differs from the package"
+    assert len(dut.hist_record_o) == 1 + 8 * NUM_HIST, "hist_record_t layout differs from the package"
 
     start_clock(dut.clk_i)
     cocotb.start_soon(watchdog(dut.clk_i, last_cycle + 100, "packer events"))
@@ -315,6 +343,7 @@ async def run_events(dut, seed, corner_share, count, corners):
     errors = []
     checked_items = 0
     checked_pup = 0
+    checked_records = []
     for cycle in range(last_cycle):
         await RisingEdge(dut.clk_i)
         await ReadOnly()
@@ -370,6 +399,16 @@ async def run_events(dut, seed, corner_share, count, corners):
         elif held_desc is not None and (desc_out, pup_suppressed_out) != (held_desc, held_pup_suppressed):
             errors.append(f"cycle {cycle}: descriptor or PUPPI suppressed count not held after the last slot")
 
+        # Histogram record
+        record_out = dut.hist_record_o.value.to_unsigned()
+        if cycle in records:
+            want_record = record_word(records[cycle])
+            if record_out != want_record:
+                errors.append(f"cycle {cycle}: record {record_out:#x}, expected {want_record:#x}")
+            checked_records.append(records[cycle])
+        elif record_out != 0:
+            errors.append(f"cycle {cycle}: record {record_out:#x} outside the cycle after a last slot")
+
         await FallingEdge(dut.clk_i)
         step = drive.get(cycle, {})
         if "slot" in step:
@@ -391,6 +430,10 @@ async def run_events(dut, seed, corner_share, count, corners):
     assert not errors, "\n".join(errors[:20])
     assert checked_items > 1000, f"only {checked_items} candidates checked"
     assert checked_pup > 200, f"only {checked_pup} PUPPI survivors checked"
+    assert len(checked_records) == len(events), f"{len(checked_records)} records checked for {len(events)} events"
+    for h in range(NUM_HIST):
+        spread = {values[h] for values in checked_records}
+        assert len(spread) >= 3, f"histogram {h} value takes only {sorted(spread)} in the records"
     coverage.check(corners)
     dut._log.info(
         "checked %d candidates (%d PUPPI survivors) in %d events, coverage %s",

@@ -30,7 +30,12 @@ LOCATE_DELAY = 2  # link object at the locate input to its store write
 SEND_DELAY = 1  # locate input to the output group register
 ACTIVE_FIRST, ACTIVE_LAST = 2, 41  # port cycles P + 4 to P + 43
 LAST_SENT_PHASE = 39
+PORT_TO_EVENT = 2  # receive port beat to the receiver's window stage
+RX_OBJ_DELAY = 5  # receive port beat to the store write
+RX_WINDOW_LAST = 8
 STORED_SHOWN = 64
+OPEN_CYCLES = 48  # longest open run of a receive side
+COUNT_MAX = 255
 
 
 @dataclass(frozen=True)
@@ -145,6 +150,7 @@ CLUSTER_LAYOUT = POSITION + [("quality", 4, False)]
 MUON_LAYOUT = POSITION + [("charge", 1, False), ("quality", 4, False)]
 SLOT_LAYOUT = [("slot", 6, False), ("last", 1, False), ("first", 1, False), ("active", 1, False)]
 DESC_LAYOUT = [
+    ("objects", 32, False),
     ("suppressed", 7, False),
     ("built", 7, False),
     ("set", 2, False),
@@ -157,6 +163,7 @@ CLUSTER_W, MUON_W = 41, 42
 FLAGS_W = 5
 XOBJ_W = 86  # valid, parity, eta, phi, word
 LANE_W = 65
+GROUP_W = 1 + 12 + NUM_LINKS * LANE_W
 
 
 # SCENARIO
@@ -170,6 +177,8 @@ class Event:
     flags: list = field(default_factory=lambda: [0] * NUM_LINKS)
     objects: list = field(default_factory=list)
     xobjs: list = field(default_factory=list)
+    runs: list = field(default_factory=list)  # (side, rise, fall, bx) in receiver event cycles
+    beats: list = field(default_factory=list)  # (side, link, event cycle, Obj) on the receive ports
 
     @property
     def parity(self):
@@ -187,6 +196,7 @@ class Scenario:
         self.halo_shadow = [(0, NO_HALO)]
         self.commit_now = []
         self.next_start = first_start
+        self.receivers = False  # exchange objects from the receive units, not from xobj_i
 
     def add_event(self, commit=False, headers=None, flags=None, gap=0, bx=None):
         number = len(self.events)
@@ -254,6 +264,65 @@ class Scenario:
             if local is not None:
                 stores[obj.link].append(local)
         return stores, vertex
+
+    def class_counts(self, event):
+        """Objects of each class for the histograms: link objects stored in the region, and
+        every exchange object that reaches the store, whether it is stored, finds no slot or
+        is pushed out later by a link object."""
+        stores = self.expected_store(event)[0]
+        counts = []
+        for link in range(NUM_LINKS):
+            exchange = sum(1 for x in event.xobjs if x.link == link)
+            counts.append(min(COUNT_MAX, len(stores[link]) + exchange))
+        return counts
+
+    def port_cycle(self, event, event_cycle):
+        return event.start - PORT_TO_EVENT + event_cycle
+
+    def receive_model(self):
+        """Exchange objects that the receive units pass to the store, by the rules of Receiving."""
+        active = [dict() for _ in range(NUM_SIDES)]  # port cycle -> bx
+        for event in self.events:
+            for side, rise, fall, bx in event.runs:
+                for cycle in range(rise, fall):
+                    port = self.port_cycle(event, cycle)
+                    assert port not in active[side], f"two active runs of side {side} in port cycle {port}"
+                    active[side][port] = bx
+        owner = {}  # (side, port cycle) -> event whose side is open in that cycle
+        for index, event in enumerate(self.events):
+            halo = self.halo_of(event)
+            limit = PERIOD
+            if index + 1 < len(self.events):
+                limit = min(limit, self.events[index + 1].start - event.start)
+            for side, enabled in enumerate((halo.rx_minus, halo.rx_plus)):
+                if not enabled:
+                    continue
+                rises = [
+                    cycle
+                    for cycle in range(RX_WINDOW_LAST + 1)
+                    if self.port_cycle(event, cycle) in active[side]
+                    and self.port_cycle(event, cycle) - 1 not in active[side]
+                ]
+                if not rises or active[side][self.port_cycle(event, rises[0])] != event.bx:
+                    continue
+                cycle = rises[0]
+                while cycle < limit and self.port_cycle(event, cycle) in active[side]:
+                    owner[(side, self.port_cycle(event, cycle))] = event
+                    cycle += 1
+        for event in self.events:
+            event.xobjs = []
+        for event in self.events:
+            for side, link, cycle, obj in event.beats:
+                port = self.port_cycle(event, cycle)
+                target = owner.get((side, port))
+                if target is None:
+                    continue
+                inside, core, local_eta, local_phi = locate(obj.eta, obj.phi, self.geometry_of(target))
+                if inside and not core:
+                    fields = {name: getattr(obj, name) for name in ("pt", "z0", "d0", "quality", "charge", "junk")}
+                    target.xobjs.append(
+                        XObj(link=link, cycle=port + RX_OBJ_DELAY, eta=local_eta, phi=local_phi, side=side, **fields)
+                    )
 
     def store_model(self):
         """Slot contents of every event by the slot rule of Stores, and the
@@ -341,6 +410,10 @@ class Scenario:
                 used[key] = "object"
                 per_link[obj.link] += 0 if obj.vertex else 1
             assert all(n <= cap for n, cap in zip(per_link, CAPACITY))
+            for side, link, cycle, _ in event.beats:
+                key = ("beat", side, link, self.port_cycle(event, cycle))
+                assert key not in used, f"two receive beats in {key}"
+                used[key] = "beat"
             for x in event.xobjs:
                 # written after the bank is cleared and before it is selected for reading
                 assert event.start + 1 <= x.cycle <= event.start + SWAP - 2
@@ -381,6 +454,15 @@ def build_inputs(scenario):
         for x in event.xobjs:
             value = (1 << 85) | (event.parity << 84) | ((x.eta & 0x3FF) << 74) | ((x.phi & 0x3FF) << 64)
             xobjs[x.cycle] |= (value | x.word()) << (XOBJ_W * (NUM_LINKS * x.side + x.link))
+    groups = defaultdict(int)
+    for event in scenario.events:
+        for side, rise, fall, bx in event.runs:
+            for cycle in range(rise, fall):
+                port = scenario.port_cycle(event, cycle)
+                groups[port] |= ((1 << (GROUP_W - 1)) | (bx << (GROUP_W - 13))) << (GROUP_W * side)
+        for side, link, cycle, obj in event.beats:
+            lane = (1 << 64) | obj.word()
+            groups[scenario.port_cycle(event, cycle)] |= lane << (GROUP_W * side + LANE_W * link)
     ctx = 0
     for cycle in range(end):
         row = {}
@@ -418,7 +500,9 @@ def build_inputs(scenario):
         row.update(geometry_inputs(scenario.shadow_at(cycle)))
         row["commit_now_i"] = int(cycle in scenario.commit_now)
         row["halo_cfg_i"] = scenario.shadow_at(cycle, scenario.halo_shadow).value()
-        row["xobj_i"] = xobjs.get(cycle, 0)
+        row["xobj_i"] = 0 if scenario.receivers else xobjs.get(cycle, 0)
+        row["rx_path_i"] = int(scenario.receivers)
+        row["halo_i"] = groups.get(cycle, 0)
         rows.append(row)
     return rows
 
@@ -445,6 +529,8 @@ IDLE = {
     "commit_now_i": 0,
     "halo_cfg_i": 0,
     "xobj_i": 0,
+    "rx_path_i": 0,
+    "halo_i": 0,
 }
 
 
@@ -486,6 +572,7 @@ class Checker:
                 "vtx_missing": int(vertex is None),
                 "flags": flags,
                 "bx": event.bx,
+                "objects": scenario.class_counts(event),
             }
             until = events[index + 1].start + STREAM if index + 1 < len(events) else scenario.end_cycle()
             for cycle in range(event.start + STREAM, until):
@@ -498,6 +585,7 @@ class Checker:
         self.check_read_side(dut, cycle)
         if cycle in self.desc:
             got = unpack(read(dut, "desc_o"), DESC_LAYOUT)
+            got["objects"] = [(got["objects"] >> (8 * link)) & 0xFF for link in range(NUM_LINKS)]
             assert got == self.desc[cycle], f"cycle {cycle}: descriptor {got} != {self.desc[cycle]}"
             self.checks += 1
         counters = read(dut, "cnt_o")
@@ -603,6 +691,8 @@ class Checker:
 
 
 async def run_scenario(dut, scenario):
+    if scenario.receivers:
+        scenario.receive_model()
     scenario.check_legal()
     rows = build_inputs(scenario)
     await reset(dut, IDLE)
@@ -1013,6 +1103,148 @@ async def exchange_stores(dut):
     await run_scenario(dut, scenario)
 
 
+@cocotb.test()
+async def class_counts(dut):
+    """Class counts of the descriptor at their largest values, with link objects outside the
+    region or in an enabled side's halo, and banks that restart from zero."""
+    rng = random.Random(71)
+    geo = DEFAULT_GEOMETRY
+    scenario = Scenario()
+
+    def link_object(link, eta, phi):
+        obj = random_object(rng, link, 0, geo)
+        obj.eta, obj.phi = eta, phi
+        return obj
+
+    def core_objects(link, count):
+        return [link_object(link, rng.randint(-150, 150), rng.randint(-70, 70)) for _ in range(count)]
+
+    # Full link stores and both sides open for 48 cycles in every class
+    bound = scenario.add_event(headers=[0, 0, 0, 0])
+    for link in range(NUM_LINKS):
+        objects = core_objects(link, CAPACITY[link])
+        if link == MU:
+            objects = [Obj(link=MU, cycle=0, z0=7, vertex=True)] + objects
+        place(scenario, bound, link, objects)
+    fill_exchange(rng, bound, [[OPEN_CYCLES] * NUM_LINKS] * NUM_SIDES, 3, 3 + OPEN_CYCLES - 1)
+
+    # Both sides enabled: the links' phi halo is discarded, the eta halo in the phi core is kept
+    mixed = scenario.add_event(commit=True, headers=[1, 2, 3, 0])
+    scenario.set_halo(mixed.start - 10, Halo(rx_minus=1, rx_plus=1))
+    positions = [(0, 0), (1500, 0), (0, -100), (0, 100), (200, 10), (-230, -60)]
+    for link in range(NUM_LINKS):
+        objects = [link_object(link, *positions[n % len(positions)]) for n in range(CAPACITY[link])]
+        if link == MU:
+            objects = [Obj(link=MU, cycle=0, z0=-7, vertex=True)] + objects
+        place(scenario, mixed, link, objects)
+    fill_exchange(rng, mixed, [[5, 0, 3, 1], [2, 4, 0, 1]])
+
+    # Bank 0 again, then an event with no object at all
+    again = scenario.add_event(headers=[4, 4, None, None])
+    place(scenario, again, TRK, core_objects(TRK, 3))
+    fill_exchange(rng, again, [[0, 1, 0, 0], [0, 1, 0, 0]])
+    empty = scenario.add_event(headers=[None] * NUM_LINKS)
+
+    counts = {e.number: scenario.class_counts(e) for e in scenario.events}
+    assert counts[bound.number] == [128, 120, 112, 100]
+    assert counts[again.number] == [3, 2, 0, 0] and counts[empty.number] == [0] * NUM_LINKS
+    halo = scenario.halo_of(mixed)
+    link_objects = [o for o in mixed.objects if not o.vertex]
+    outside = [o for o in link_objects if not locate(o.eta, o.phi, geo)[0]]
+    in_side_halo = [o for o in link_objects if locate(o.eta, o.phi, geo)[0] and o.expected(geo, halo) is None]
+    assert outside and in_side_halo
+    assert sum(counts[mixed.number]) == len(link_objects) - len(outside) - len(in_side_halo) + len(mixed.xobjs)
+    _, sources, losses = scenario.store_model()
+    stored = sum(src is not None for src in sources[bound.number][TRK])
+    assert stored == CAPACITY[TRK] and sum(sum(c) for c in losses.values()) > 0
+    await run_scenario(dut, scenario)
+
+
+@cocotb.test()
+async def exchange_receivers(dut):
+    """Class counts through both receive units: open runs of 48 cycles, beats before the rise and
+    after the fall, in the core and outside the region, a crossing-number mismatch, a rise after
+    the window, a short run and disabled sides."""
+    rng = random.Random(81)
+    geo = DEFAULT_GEOMETRY
+    scenario = Scenario()
+    scenario.receivers = True
+    kept_positions = [(0, 100), (0, -120), (200, 0), (-230, 50), (100, 151), (-243, -152)]
+    dropped_positions = [(0, 0), (171, 79), (0, 152), (244, 0), (1500, 300), (-245, 10)]
+    counted = Counter()  # (event, link) -> beats that must count, by construction
+
+    def beat(event, side, link, cycle, position, counts):
+        obj = random_object(rng, link, 0, geo)
+        obj.eta, obj.phi = position
+        event.beats.append((side, link, cycle, obj))
+        counted[(event.number, link)] += int(counts)
+
+    def run(event, side, rise, fall, bx=None):
+        event.runs.append((side, rise, fall, event.bx if bx is None else bx))
+
+    def core_objects(event, counts):
+        for link in range(NUM_LINKS):
+            objects = [random_object(rng, link, 0, geo) for _ in range(counts[link])]
+            for obj in objects:
+                obj.eta, obj.phi = rng.randint(-150, 150), rng.randint(-70, 70)
+            if link == MU:
+                objects = [Obj(link=MU, cycle=0, z0=3, vertex=True)] + objects
+            place(scenario, event, link, objects)
+            counted[(event.number, link)] += counts[link]
+
+    # Both sides open for 48 cycles with a beat on every lane in every cycle
+    full = scenario.add_event(commit=True, headers=[0, 0, 0, 0])
+    scenario.set_halo(full.start - 10, Halo(rx_minus=1, rx_plus=1))
+    core_objects(full, CAPACITY)
+    for side in range(NUM_SIDES):
+        run(full, side, 0, PERIOD)
+        for cycle in range(PERIOD):
+            for link in range(NUM_LINKS):
+                beat(full, side, link, cycle, kept_positions[(cycle + link) % len(kept_positions)], True)
+
+    # Minus open in 2 to 41 with beats on both sides of the run, plus mismatched
+    mixed = scenario.add_event(headers=[1, 1, 1, 1])
+    core_objects(mixed, [5, 4, 3, 2])
+    run(mixed, MINUS, 2, 42)
+    for cycle in (0, 1, 42, 43, 46):
+        beat(mixed, MINUS, cycle % NUM_LINKS, cycle, kept_positions[0], False)
+    for cycle in range(2, 42):
+        for link in range(NUM_LINKS):
+            if (cycle + link) % 3:
+                beat(mixed, MINUS, link, cycle, kept_positions[(cycle + link) % len(kept_positions)], True)
+            else:
+                beat(mixed, MINUS, link, cycle, dropped_positions[(cycle + link) % len(dropped_positions)], False)
+    run(mixed, PLUS, 4, 44, bx=(mixed.bx + 1) % BX_PER_ORBIT)
+    for cycle in range(4, 30):
+        beat(mixed, PLUS, cycle % NUM_LINKS, cycle, kept_positions[1], False)
+
+    # Minus rises at the last window cycle and falls early, plus rises one cycle too late
+    edges = scenario.add_event(headers=[2, 2, 2, 2])
+    core_objects(edges, [1, 1, 1, 1])
+    run(edges, MINUS, RX_WINDOW_LAST, 20)
+    for cycle in range(RX_WINDOW_LAST, 20):
+        beat(edges, MINUS, cycle % NUM_LINKS, cycle, kept_positions[2], True)
+    run(edges, PLUS, RX_WINDOW_LAST + 1, 45)
+    for cycle in range(RX_WINDOW_LAST + 1, 45):
+        beat(edges, PLUS, cycle % NUM_LINKS, cycle, kept_positions[3], False)
+
+    # Both sides disabled by a commit
+    disabled = scenario.add_event(commit=True, headers=[0, 0, 0, 0])
+    scenario.set_halo(disabled.start - 10, NO_HALO)
+    core_objects(disabled, [2, 2, 2, 2])
+    for side in range(NUM_SIDES):
+        run(disabled, side, 0, 40)
+        for cycle in range(0, 40, 3):
+            beat(disabled, side, cycle % NUM_LINKS, cycle, kept_positions[4], False)
+
+    scenario.receive_model()
+    for event in scenario.events:
+        expected = [min(COUNT_MAX, counted[(event.number, link)]) for link in range(NUM_LINKS)]
+        assert scenario.class_counts(event) == expected, f"event {event.number}: model and construction differ"
+    assert scenario.class_counts(full) == [128, 120, 112, 100]
+    await run_scenario(dut, scenario)
+
+
 def band_objects(rng, geo, link):
     """Objects on both sides of the phi halo, core and send band edges, in the eta core and halo."""
     cph, hp = geo.core_phi_half, geo.halo_phi
@@ -1107,6 +1339,7 @@ def test_regionizer():
             "rtl/gpf_regionizer_locate.sv",
             "rtl/gpf_regionizer_send.sv",
             "rtl/gpf_regionizer.sv",
+            "rtl/gpf_halo_rx.sv",
             "rtl/gpf_region_store.sv",
             unit / "tb_regionizer.sv",
         ],
@@ -1131,6 +1364,7 @@ def test_regionizer_macro():
             "rtl/gpf_regionizer_locate.sv",
             "rtl/gpf_regionizer_send.sv",
             "rtl/gpf_regionizer.sv",
+            "rtl/gpf_halo_rx.sv",
             "rtl/gpf_region_store.sv",
             unit / "tb_regionizer.sv",
         ],

@@ -17,6 +17,10 @@ WORD_MASK = 0xFFFF_FFFF
 COUNTER_MAX = 0xFFFF_FFFF
 NUM_LINKS = 4
 COUNT_WIDTH = 7
+NUM_HIST = 8
+HIST_BINS = 32
+WINDOW_BASE = 0x400
+WINDOW_END = 0x800
 
 
 @dataclass(frozen=True)
@@ -111,7 +115,7 @@ TAU_COUNTERS = [
 def build_register_map():
     regs = [
         Register(0x000, "ID", "RO", (Field("id", 0, 32, 0x47504643),)),
-        Register(0x004, "VERSION", "RO", (Field("version", 0, 32, 0x00010400),)),
+        Register(0x004, "VERSION", "RO", (Field("version", 0, 32, 0x00010500),)),
         Register(0x008, "CTRL", "RW", (Field("cnt_clear", 0, 1, 0),)),
         Register(0x00C, "COMMIT", "RW", (Field("commit", 0, 1, 0),)),
         Register(
@@ -121,6 +125,10 @@ def build_register_map():
             (Field("locked", 0, 1, 0), Field("commit_busy", 1, 1, 0), Field("commit_pending", 2, 1, 0)),
         ),
         Register(0x014, "EXPECTED_BX", "RO", (Field("bx", 0, 12, 0),)),
+        Register(0x018, "HIST_CTRL", "RW", (Field("swap", 0, 1, 0),)),
+        Register(0x01C, "HIST_WIDTHS", "RW", (Field("widths", 0, 16, 0x6A01),)),
+        Register(0x020, "HIST_STATUS", "RO", (Field("pending", 0, 1, 0), Field("frozen_widths", 16, 16, 0x6A01))),
+        Register(0x024, "HIST_EVENTS", "RO", (Field("events", 0, 32, 0),)),
         Register(0x040, "REGION_CENTER", "S", (Field("center_eta", 0, 12, 0), Field("center_phi", 16, 11, 0))),
         Register(
             0x044, "REGION_CORE", "S", (Field("core_eta_half", 0, 9, 172), Field("core_phi_half", 16, 9, 80))
@@ -187,8 +195,15 @@ def build_register_map():
 
 
 REGISTERS = build_register_map()
+WINDOW = [
+    Register(
+        WINDOW_BASE + 128 * h + 4 * b, f"HIST_WINDOW[{h}][{b}]", "RO", (Field("count", 0, 32, 0),), ("HIST_WINDOW", (h, b))
+    )
+    for h in range(NUM_HIST)
+    for b in range(HIST_BINS)
+]
 REG = {r.name: r for r in REGISTERS}
-REG_AT = {r.offset: r for r in REGISTERS}
+REG_AT = {r.offset: r for r in REGISTERS + WINDOW}
 SHADOW_REGS = [r for r in REGISTERS if r.access == "S"]
 COUNTER_REGS = [
     r
@@ -200,6 +215,18 @@ UNMAPPED = [a for a in range(0, 0x1000, 4) if a not in REG_AT]
 STATUS_LOCKED = 1 << 0
 STATUS_BUSY = 1 << 1
 STATUS_PENDING = 1 << 2
+HIST_PENDING = 1 << 0
+HIST_WIDTHS_RESET = REG["HIST_WIDTHS"].reset
+
+
+def in_window(address):
+    return WINDOW_BASE <= address & 0xFFC < WINDOW_END
+
+
+def window_place(address):
+    """Histogram and bin of a window address, 0x400 + 128h + 4b."""
+    offset = (address & 0xFFC) - WINDOW_BASE
+    return offset // 128, offset % 128 // 4
 
 # cfg_o fields in declaration order of cfg_t, most significant first, each
 # taken from the shadow register field that holds it
@@ -501,7 +528,11 @@ class RegisterModel:
         self.reset()
 
     def reset(self):
-        self.ready = False
+        self.out_of_reset = False
+        self.access_cycles = 0  # earlier cycles of the running access phase, out of reset
+        self.access_late = False  # that access phase was already running when reset was released
+        self.hist_swap = False
+        self.hist_widths = HIST_WIDTHS_RESET
         self.shadow = {r.offset: r.reset for r in SHADOW_REGS}
         self.pending = False
         self.busy = False
@@ -513,6 +544,24 @@ class RegisterModel:
     def lookup(address):
         return REG_AT.get(address & 0xFFC)
 
+    def waits(self, s):
+        """Wait states of the access in sampled cycle s. An access phase that runs across the
+        release of reset takes its request in the first cycle after it, so it waits one more."""
+        if not (s.psel and s.penable and not s.pwrite and in_window(s.paddr)):
+            return 0
+        late = not self.out_of_reset if self.access_cycles == 0 else self.access_late
+        return 2 + int(late)
+
+    def ready(self, s):
+        if not self.out_of_reset:
+            return False
+        return not (s.psel and s.penable) or self.access_cycles >= self.waits(s)
+
+    def hist_read(self, s):
+        """The request to gpf_hist is seen in the first cycle of the two waits."""
+        waits = self.waits(s)
+        return bool(waits) and s.psel and s.penable and self.access_cycles == waits - 2
+
     def error(self, address, write):
         reg = self.lookup(address)
         if reg is None:
@@ -521,16 +570,25 @@ class RegisterModel:
             return True
         return write and self.busy and (reg.access == "S" or reg.name == "COMMIT")
 
-    def read(self, address, locked, expected_bx):
+    def read(self, address, s):
         reg = self.lookup(address)
-        if reg is None or reg.name in ("CTRL", "COMMIT"):
+        if reg is None or reg.name in ("CTRL", "COMMIT", "HIST_CTRL"):
             return 0
         if reg.access == "S":
             return self.shadow[reg.offset]
         if reg.name == "STATUS":
-            return locked | self.busy << 1 | self.pending << 2
+            return s.locked | self.busy << 1 | self.pending << 2
         if reg.name == "EXPECTED_BX":
-            return expected_bx & 0xFFF
+            return s.expected_bx & 0xFFF
+        if reg.name == "HIST_WIDTHS":
+            return self.hist_widths
+        if reg.name == "HIST_STATUS":
+            return (self.hist_swap | s.hist_pending) | s.frozen_widths << 16
+        if reg.name == "HIST_EVENTS":
+            return s.frozen_events
+        if in_window(address):
+            h, b = window_place(address)
+            return self.bins[h][b]
         if reg.offset in self.counters:
             return self.counters[reg.offset]
         return reg.reset
@@ -555,7 +613,9 @@ class RegisterModel:
         amounts = unpack_increments(s.rx, s.region, s.event, s.pup_event, s.halo_rx, s.halo, s.jet, s.tau)
         clear = False
         commit = False
-        if s.psel and s.penable and self.ready:
+        swap = False
+        ready = self.ready(s)
+        if s.psel and s.penable and ready:
             reg = self.lookup(s.paddr)
             if self.error(s.paddr, s.pwrite):
                 amounts[REG["APB_ERRORS"].offset] = 1
@@ -567,6 +627,19 @@ class RegisterModel:
                 clear = bool(s.pstrb & 1 and s.pwdata & 1)
             elif s.pwrite and reg.name == "COMMIT":
                 commit = bool(s.pstrb & 1 and s.pwdata & 1)
+            elif s.pwrite and reg.name == "HIST_CTRL":
+                swap = bool(s.pstrb & 1 and s.pwdata & 1)
+            elif s.pwrite and reg.name == "HIST_WIDTHS":
+                keep = byte_mask(s.pstrb)
+                self.hist_widths = ((self.hist_widths & ~keep) | (s.pwdata & keep)) & reg.mask
+        self.hist_swap = swap
+        if s.psel and s.penable and not ready:
+            if self.access_cycles == 0:
+                self.access_late = not self.out_of_reset
+            self.access_cycles += 1
+        else:
+            self.access_cycles = 0
+            self.access_late = False
 
         now = self.pending and self.in_flight == 0 and not s.evt_start and not s.commit_take
         if s.commit_take:
@@ -598,7 +671,7 @@ class RegisterModel:
             stats["clear_meets_jet"] += int(any(amounts[REG[name].offset] for name in JET_COUNTERS))
             stats["clear_meets_tau"] += int(any(amounts[REG[name].offset] for name in TAU_COUNTERS))
         stats["saturated"] += sum(1 for c in self.counters.values() if c == COUNTER_MAX)
-        self.ready = True
+        self.out_of_reset = True
 
 
 # TESTBENCH
@@ -629,6 +702,9 @@ class Sample:
     halo: int
     jet: int
     tau: int
+    hist_pending: int
+    frozen_widths: int
+    frozen_events: int
 
 
 class Scoreboard:
@@ -677,6 +753,9 @@ class Scoreboard:
             halo=value_of(d.halo_cnt_i),
             jet=value_of(d.jet_cnt_i),
             tau=value_of(d.tau_cnt_i),
+            hist_pending=value_of(d.hist_pending_i),
+            frozen_widths=value_of(d.hist_frozen_widths_i),
+            frozen_events=value_of(d.hist_frozen_events_i),
         )
 
     def expect(self, what, actual, expected):
@@ -699,9 +778,25 @@ class Scoreboard:
                 self.expect("halo_cfg_o in reset", value_of(d.halo_cfg_o), self.default_halo_cfg)
                 self.expect("jet_cfg_o in reset", value_of(d.jet_cfg_o), self.default_jet_cfg)
                 self.expect("tau_cfg_o in reset", value_of(d.tau_cfg_o), self.default_tau_cfg)
+                self.expect("hist_swap_o in reset", value_of(d.hist_swap_o), 0)
+                self.expect("hist_widths_o in reset", value_of(d.hist_widths_o), HIST_WIDTHS_RESET)
+                self.expect("hist_read_o in reset", value_of(d.hist_read_o), 0)
                 continue
 
-            self.expect("pready_o", value_of(d.pready_o), int(m.ready))
+            s = self.sample()
+            ready = m.ready(s)
+            self.expect("pready_o", value_of(d.pready_o), int(ready))
+            self.expect("hist_swap_o", value_of(d.hist_swap_o), int(m.hist_swap))
+            self.expect("hist_widths_o", value_of(d.hist_widths_o), m.hist_widths)
+            hist_read = m.hist_read(s)
+            self.expect("hist_read_o", value_of(d.hist_read_o), int(hist_read))
+            if hist_read:
+                h, b = window_place(s.paddr)
+                self.expect("hist_read_hist_o", value_of(d.hist_read_hist_o), h)
+                self.expect("hist_read_bin_o", value_of(d.hist_read_bin_o), b)
+                self.stats["hist_reads"] += 1
+                self.stats["late_hist_reads"] += int(m.access_late)
+            self.stats["swaps"] += int(m.hist_swap)
             self.expect("commit_pending_o", value_of(d.commit_pending_o), int(m.pending))
             self.expect("commit_now_o", value_of(d.commit_now_o), int(m.commit_now))
             self.expect("cfg_o", value_of(d.cfg_o), m.cfg_bits())
@@ -711,18 +806,18 @@ class Scoreboard:
             self.expect("tau_cfg_o", value_of(d.tau_cfg_o), m.tau_cfg_bits())
             self.stats["commit_now"] += int(m.commit_now)
 
-            s = self.sample()
             if s.psel and s.penable:
-                if m.ready:
+                if ready:
                     where = f"{'write' if s.pwrite else 'read'} 0x{s.paddr:03x}"
                     error = m.error(s.paddr, s.pwrite)
                     self.expect(f"pslverr_o on {where}", value_of(d.pslverr_o), int(error))
                     self.stats["accesses"] += 1
                     self.stats["errors"] += int(error)
                     if not s.pwrite:
-                        expected = m.read(s.paddr, s.locked, s.expected_bx)
+                        expected = m.read(s.paddr, s)
                         self.expect(f"prdata_o on {where}", value_of(d.prdata_o), expected)
                         self.stats["reads"] += 1
+                        self.stats["window_reads"] += int(in_window(s.paddr))
                 else:
                     self.stats["waited_accesses"] += 1
             m.step(s, self.stats)
@@ -759,8 +854,12 @@ class Bench:
             "halo_cnt_i",
             "jet_cnt_i",
             "tau_cnt_i",
+            "hist_read_data_i",
+            "hist_pending_i",
+            "hist_frozen_events_i",
         ):
             getattr(dut, name).value = 0
+        dut.hist_frozen_widths_i.value = HIST_WIDTHS_RESET
         bus = ApbBus(
             dut,
             None,
@@ -786,6 +885,11 @@ class Bench:
         self.scoreboard = Scoreboard(dut, self.model)
         self.cycles = cycles
 
+        # Frozen bank of the gpf_hist stand-in, empty as after reset
+        self.bins = [[0] * HIST_BINS for _ in range(NUM_HIST)]
+        self.model.bins = self.bins
+        self.noise_rng = random.Random(0x415)
+
     async def start(self):
         await arm_reset(self.dut)
         start_clock(self.dut.clk_i)
@@ -794,7 +898,36 @@ class Bench:
         # Reset held from time zero has no edge, so the flops take it at the first clock edge
         await RisingEdge(self.dut.clk_i)
         cocotb.start_soon(self.scoreboard.run())
+        cocotb.start_soon(self.hist_standin())
         await self.reset(4)
+
+    async def hist_standin(self):
+        """Play gpf_hist: the bin asked for in the hist_read_o cycle comes from a flop two cycles
+        later. In every other cycle hist_read_data_i carries noise."""
+        dut = self.dut
+        request = None
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            seen = None
+            if value_of(dut.hist_read_o):
+                seen = (value_of(dut.hist_read_hist_o), value_of(dut.hist_read_bin_o))
+            await RisingEdge(dut.clk_i)
+            if request is None:
+                dut.hist_read_data_i.value = self.noise_rng.getrandbits(32)
+            else:
+                dut.hist_read_data_i.value = self.bins[request[0]][request[1]]
+            request = seen
+
+    async def fill_bins(self, rng):
+        """New frozen bank content, changed in place so the model sees it too. Call between accesses.
+
+        A read returns in the falling-edge step where the scoreboard still checks it, so the
+        content changes only after the next rising edge."""
+        await RisingEdge(self.dut.clk_i)
+        for h in range(NUM_HIST):
+            for b in range(HIST_BINS):
+                self.bins[h][b] = rng.choice([0, COUNTER_MAX, rng.getrandbits(32)])
 
     async def reset(self, cycles):
         """Assert reset asynchronously after a rising edge and release it synchronously."""
@@ -907,17 +1040,80 @@ async def saturate(bench, names, counters, margin, reads, address):
         assert await bench.read(name) == COUNTER_MAX, f"{name} did not saturate"
 
 
+async def trace_accesses(bench, accesses, after=3):
+    """Drive APB accesses back to back by hand and record the outputs in every cycle.
+
+    Each access is (address, write, data, strobe). The record of a cycle names its access and
+    phase, and the cycles after the last access are recorded as idle.
+    """
+    dut = bench.dut
+    clk = dut.clk_i
+    trace = []
+
+    def record(index, phase):
+        trace.append(
+            {
+                "index": index,
+                "phase": phase,
+                "pready": value_of(dut.pready_o),
+                "pslverr": value_of(dut.pslverr_o),
+                "prdata": value_of(dut.prdata_o),
+                "swap": value_of(dut.hist_swap_o),
+                "hist_read": value_of(dut.hist_read_o),
+                "hist": value_of(dut.hist_read_hist_o),
+                "bin": value_of(dut.hist_read_bin_o),
+                "read_data": value_of(dut.u_regs.read_data),
+            }
+        )
+
+    await RisingEdge(clk)
+    for index, (address, write, data, strobe) in enumerate(accesses):
+        dut.psel_i.value = 1
+        dut.penable_i.value = 0
+        dut.pwrite_i.value = int(write)
+        dut.paddr_i.value = address
+        dut.pwdata_i.value = data
+        dut.pstrb_i.value = strobe
+        await FallingEdge(clk)
+        await ReadOnly()
+        record(index, "setup")
+        await RisingEdge(clk)
+        dut.penable_i.value = 1
+        for _ in range(8):
+            await FallingEdge(clk)
+            await ReadOnly()
+            record(index, "access")
+            if trace[-1]["pready"]:
+                break
+        assert trace[-1]["pready"], f"access {index} at 0x{address:03x} still waits after 8 cycles"
+        await RisingEdge(clk)
+    dut.psel_i.value = 0
+    dut.penable_i.value = 0
+    dut.pwrite_i.value = 0
+    for _ in range(after):
+        await FallingEdge(clk)
+        await ReadOnly()
+        record(len(accesses), "idle")
+    await RisingEdge(clk)
+    return trace
+
+
+def access_cycles(trace, index):
+    return [t for t in trace if t["index"] == index and t["phase"] == "access"]
+
+
 # TESTS
 @cocotb.test()
 async def reset_values(dut):
     bench = Bench(dut, 2_000)
     await bench.start()
-    for reg in REGISTERS:
+    for reg in REGISTERS + WINDOW:
         value = await bench.read(reg.offset)
         assert value == reg.reset, f"{reg.name} reset value 0x{value:08x}, expected 0x{reg.reset:08x}"
     assert await bench.read("ID") == 0x47504643
-    assert await bench.read("VERSION") == 0x00010400
-    await bench.finish(reads=len(REGISTERS) + 2)
+    assert await bench.read("VERSION") == 0x00010500
+    assert value_of(dut.hist_widths_o) == 0x6A01
+    await bench.finish(reads=len(REGISTERS) + len(WINDOW) + 2, window_reads=len(WINDOW))
 
 
 @cocotb.test()
@@ -957,6 +1153,11 @@ async def access_errors(dut):
         errors += 1
     for reg in [r for r in REGISTERS if r.access == "RO" and r not in COUNTER_REGS]:
         assert await bench.read(reg.offset) == reg.reset, reg.name
+
+    # The histogram window refuses writes
+    for reg in WINDOW:
+        await bench.write(reg.offset | rng.randrange(4), rng.getrandbits(32), rng.randrange(16), error=True)
+        errors += 1
 
     # Unmapped words read zero with an error and ignore writes
     for address in UNMAPPED:
@@ -1635,6 +1836,209 @@ async def tau_counters(dut):
 
 
 @cocotb.test()
+async def hist_registers(dut):
+    bench = Bench(dut, 20_000)
+    await bench.start()
+    rng = bench.rng
+    clk = dut.clk_i
+
+    # Reset values
+    assert await bench.read("HIST_CTRL") == 0
+    assert await bench.read("HIST_WIDTHS") == 0x6A01
+    assert await bench.read("HIST_STATUS") == 0x6A01_0000
+    assert await bench.read("HIST_EVENTS") == 0
+
+    # HIST_WIDTHS keeps bits 15:0 and takes the strobed bytes
+    widths = 0x6A01
+    for _ in range(300):
+        data = rng.getrandbits(32)
+        strobe = rng.randrange(16)
+        await bench.write(REG["HIST_WIDTHS"].offset | rng.randrange(4), data, strobe)
+        keep = byte_mask(strobe) & 0xFFFF
+        widths = (widths & ~keep) | (data & keep)
+        assert await bench.read("HIST_WIDTHS") == widths
+        assert value_of(dut.hist_widths_o) == widths
+
+    # Frozen widths, event count and the waiting swap come from gpf_hist
+    for _ in range(200):
+        pending = rng.getrandbits(1)
+        frozen = rng.getrandbits(16)
+        events = rng.choice([0, COUNTER_MAX, rng.getrandbits(32)])
+        await RisingEdge(clk)
+        dut.hist_pending_i.value = pending
+        dut.hist_frozen_widths_i.value = frozen
+        dut.hist_frozen_events_i.value = events
+        assert await bench.read("HIST_STATUS") == frozen << 16 | pending
+        assert await bench.read("HIST_EVENTS") == events
+    await RisingEdge(clk)
+    dut.hist_pending_i.value = 0
+    dut.hist_frozen_widths_i.value = HIST_WIDTHS_RESET
+    dut.hist_frozen_events_i.value = 0
+
+    # SWAP pulses hist_swap_o in the cycle after its access, and HIST_CTRL reads 0
+    ctrl = REG["HIST_CTRL"].offset
+    status = REG["HIST_STATUS"].offset
+    trace = await trace_accesses(bench, [(ctrl, True, 1, 0x1), (status, False, 0, 0), (ctrl, False, 0, 0)])
+    write = access_cycles(trace, 0)
+    assert [t["pready"] for t in write] == [1] and write[0]["pslverr"] == 0
+    assert [t["swap"] for t in trace] == [0, 0, 1, 0, 0, 0, 0, 0, 0]
+    # No APB access phase can fall in C + 1, so the PENDING term of the request flop is
+    # checked at the read multiplexer during the setup phase of the status read.
+    assert trace[2]["phase"] == "setup" and trace[2]["read_data"] & HIST_PENDING
+    assert access_cycles(trace, 1)[0]["prdata"] == 0x6A01_0000
+    assert access_cycles(trace, 2)[0]["prdata"] == 0
+
+    # Writes that do not request a swap
+    for data, strobe in [(0, 0xF), (1, 0xE), (0xFFFF_FFFE, 0xF), (1, 0x0)]:
+        trace = await trace_accesses(bench, [(ctrl, True, data, strobe)])
+        assert not any(t["swap"] for t in trace), f"swap from 0x{data:x} with strobe 0x{strobe:x}"
+
+    # PENDING while gpf_hist holds the swap, from C + 2 to S
+    for hold in [1, 2, 5]:
+        await trace_accesses(bench, [(ctrl, True, 1, 0xF)], after=0)
+        dut.hist_pending_i.value = 1
+        assert await bench.read("HIST_STATUS") & HIST_PENDING
+        await bench.idle(hold)
+        dut.hist_pending_i.value = 0
+        assert await bench.read("HIST_STATUS") == 0x6A01_0000
+
+    # Random traffic against the scoreboard, requests while one waits included
+    stop = {"now": False}
+
+    async def gpf_hist_pending():
+        while not stop["now"]:
+            await RisingEdge(clk)
+            if value_of(dut.hist_swap_o) or rng.random() < 0.1:
+                dut.hist_pending_i.value = int(rng.random() < 0.7)
+
+    task = cocotb.start_soon(gpf_hist_pending())
+    for _ in range(400):
+        choice = rng.random()
+        if choice < 0.3:
+            await bench.write(ctrl, rng.getrandbits(32), rng.randrange(16))
+        elif choice < 0.5:
+            await bench.write("HIST_WIDTHS", rng.getrandbits(32), rng.randrange(16))
+        else:
+            await bench.read(rng.choice(["HIST_CTRL", "HIST_WIDTHS", "HIST_STATUS", "HIST_EVENTS"]))
+    stop["now"] = True
+    await task
+    dut.hist_pending_i.value = 0
+    await bench.finish(swaps=20, reads=200)
+
+
+@cocotb.test()
+async def hist_window(dut):
+    bench = Bench(dut, 30_000)
+    await bench.start()
+    rng = bench.rng
+    await bench.fill_bins(rng)
+    errors = 0
+
+    # Two wait states, the request in the first access cycle and the data in the third
+    for address in [0x400, 0x7FC, 0x5A7, rng.choice(WINDOW).offset]:
+        trace = await trace_accesses(bench, [(address, False, 0, 0)])
+        h, b = window_place(address)
+        setup = trace[0]
+        access = access_cycles(trace, 0)
+        assert setup["pready"] == 1 and setup["hist_read"] == 0
+        assert [t["pready"] for t in access] == [0, 0, 1], f"pready of a window read at 0x{address:03x}"
+        assert [t["hist_read"] for t in access] == [1, 0, 0]
+        assert (access[0]["hist"], access[0]["bin"]) == (h, b)
+        assert access[2]["prdata"] == bench.bins[h][b] and access[2]["pslverr"] == 0
+        assert all(t["pready"] and not t["hist_read"] for t in trace if t["phase"] == "idle")
+
+    # Back to back with other accesses. A window write has no wait state.
+    window_a, window_b, window_c = (rng.choice(WINDOW).offset for _ in range(3))
+    accesses = [
+        (window_a, False, 0, 0),
+        (window_b, False, 0, 0),
+        (REG["ID"].offset, False, 0, 0),
+        (window_c, True, rng.getrandbits(32), 0xF),
+        (REG["RES_K"].offset, True, 0x33, 0xF),
+        (window_c, False, 0, 0),
+    ]
+    trace = await trace_accesses(bench, accesses)
+    errors += 1
+    for index, (address, write, _, _) in enumerate(accesses):
+        access = access_cycles(trace, index)
+        window_read = in_window(address) and not write
+        assert [t["pready"] for t in access] == ([0, 0, 1] if window_read else [1]), f"access {index}"
+        assert [t["hist_read"] for t in access] == ([1, 0, 0] if window_read else [0]), f"access {index}"
+        assert access[-1]["pslverr"] == int(in_window(address) and write), f"access {index}"
+        if window_read:
+            h, b = window_place(address)
+            assert access[-1]["prdata"] == bench.bins[h][b], f"access {index}"
+    assert access_cycles(trace, 2)[0]["prdata"] == 0x47504643
+
+    # Every word through the APB master, twice with different bank content
+    for _ in range(2):
+        order = list(WINDOW)
+        rng.shuffle(order)
+        for reg in order:
+            h, b = reg.array[1]
+            assert await bench.read(reg.offset | rng.randrange(4)) == bench.bins[h][b], reg.name
+        await bench.fill_bins(rng)
+
+    # Refused writes
+    for reg in rng.sample(WINDOW, 64):
+        await bench.write(reg.offset, rng.getrandbits(32), rng.randrange(16), error=True)
+        errors += 1
+
+    # Queued traffic, window reads among the other registers
+    for _ in range(300):
+        choice = rng.random()
+        if choice < 0.5:
+            bench.apb.read_nowait(rng.choice(WINDOW).offset)
+        elif choice < 0.7:
+            bench.apb.read_nowait(rng.choice(REGISTERS).offset)
+        elif choice < 0.8:
+            bench.apb.write_nowait(rng.choice(WINDOW).offset, rng.getrandbits(32), error_expected=True)
+            errors += 1
+        else:
+            reg = rng.choice(SHADOW_REGS)
+            bench.apb.write_nowait(reg.offset, rng.getrandbits(32), strb=rng.randrange(16))
+    await bench.apb.wait()
+    bench.apb.clear()
+
+    assert await bench.read("APB_ERRORS") == errors
+    await bench.finish(window_reads=2 * len(WINDOW) + 100, hist_reads=2 * len(WINDOW) + 100)
+
+
+@cocotb.test()
+async def hist_while_busy(dut):
+    """Neither HIST_CTRL nor HIST_WIDTHS is a configuration register, and CNT_CLEAR leaves them alone."""
+    bench = Bench(dut, 4_000)
+    await bench.start()
+    rng = bench.rng
+    await bench.fill_bins(rng)
+
+    await bench.pulse(evt_start_i=1)
+    await bench.write("COMMIT", 1)
+    assert await bench.read("STATUS") == STATUS_BUSY | STATUS_PENDING
+    await bench.write("REGION_CENTER", 0x0000_0001, error=True)
+
+    await bench.write("HIST_WIDTHS", 0xFFFF_1234)
+    assert await bench.read("HIST_WIDTHS") == 0x1234
+    await bench.write("HIST_WIDTHS", 0xFFFF_FFAB, strobe=0x1)
+    assert await bench.read("HIST_WIDTHS") == 0x12AB
+    trace = await trace_accesses(bench, [(REG["HIST_CTRL"].offset, True, 1, 0xF)])
+    assert access_cycles(trace, 0)[0]["pslverr"] == 0
+    assert [t["swap"] for t in trace] == [0, 0, 1, 0, 0]
+    reg = rng.choice(WINDOW)
+    h, b = reg.array[1]
+    assert await bench.read(reg.offset) == bench.bins[h][b]
+    assert await bench.read("STATUS") == STATUS_BUSY | STATUS_PENDING
+
+    await bench.write("CTRL", 1)
+    assert await bench.read("HIST_WIDTHS") == 0x12AB
+    assert await bench.read("APB_ERRORS") == 0
+    await bench.write("HIST_STATUS", 0, error=True)
+    await bench.write("HIST_EVENTS", 0, error=True)
+    assert await bench.read("APB_ERRORS") == 2
+    await bench.finish(swaps=1)
+
+
+@cocotb.test()
 async def first_cycle_after_reset(dut):
     bench = Bench(dut, 2_000)
     await bench.start()
@@ -1689,11 +2093,14 @@ async def reset_during_traffic(dut):
     rng = bench.rng
     stop = {"now": False}
     task = cocotb.start_soon(drive_increments(bench, 0.3, stop))
+    await bench.fill_bins(random.Random(0xB1A))
 
     for _ in range(8):
         for _ in range(rng.randrange(50, 150)):
             choice = rng.random()
-            if choice < 0.45:
+            if choice < 0.1:
+                bench.apb.read_nowait(rng.choice(WINDOW).offset)
+            elif choice < 0.45:
                 reg = rng.choice(SHADOW_REGS)
                 bench.apb.write_nowait(reg.offset, rng.getrandbits(32), strb=rng.randrange(16))
             elif choice < 0.85:
@@ -1714,7 +2121,7 @@ async def reset_during_traffic(dut):
     await task
     for reg in REGISTERS:
         await bench.read(reg.offset)
-    await bench.finish(reset_cycles=12, waited_accesses=1, accesses=600)
+    await bench.finish(reset_cycles=12, waited_accesses=1, accesses=600, window_reads=40, late_hist_reads=1)
 
 
 @cocotb.test()
@@ -1781,6 +2188,9 @@ REGS_TESTS = [
     "tau_counters",
     "clear_meets_both_lanes",
     "event_counters_saturate",
+    "hist_registers",
+    "hist_window",
+    "hist_while_busy",
     "first_cycle_after_reset",
     "reset_during_traffic",
 ]
@@ -1836,6 +2246,16 @@ def header_checks():
     for name in EVENT_COUNTERS + HALO_COUNTERS + JET_COUNTERS + TAU_COUNTERS:
         checks.append((f"GPF_REG_{name}", REG[name].offset))
     checks.append(("GPF_COUNTER_MAX", COUNTER_MAX))
+    for reg in WINDOW:
+        h, b = reg.array[1]
+        checks.append((f"GPF_REG_HIST_WINDOW({h}, {b})", reg.offset))
+    for h in range(NUM_HIST):
+        checks.append((f"GPF_HIST_WIDTH_SHIFT({h})", 2 * h))
+        checks.append((f"GPF_HIST_WIDTH_MASK({h})", 3 << 2 * h))
+    names = ["TRACKS", "HADRONIC", "EM", "MUONS", "BUILT", "MAIN_KEPT", "PUP_KEPT", "PV_CHARGED"]
+    checks += [(f"GPF_HIST_{name}", h) for h, name in enumerate(names)]
+    checks.append(("GPF_HIST_COUNT", NUM_HIST))
+    checks.append(("GPF_HIST_BINS", HIST_BINS))
     return checks
 
 
