@@ -5,7 +5,10 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from .registers import COUNTERS
+from gpf_model.hist import NAMES as HIST_NAMES
+from gpf_model.hist import window_position
+
+from .registers import COUNTERS, HIST_BINS, HIST_PENDING, HIST_SWAP, HISTOGRAMS, REG, hist_window, is_hist_address
 
 FRAME_WORDS = 48
 SLOTS = 46
@@ -798,6 +801,9 @@ def check_apb(segment, result, errors):
         if expected is None:
             continue
         cycle, write, addr, _, _, prdata, pslverr = access
+        # check_histograms compares these with the frozen bank named in its message
+        if is_hist_address(addr):
+            continue
         want_data, want_error = expected
         kind = "write" if write else "read"
         if want_error is not None and bool(pslverr) != bool(want_error):
@@ -913,3 +919,179 @@ def observed_frames(segment, lane=OUT):
 def frames_by_bx(segment, lane=OUT):
     """Observed frames of the lane by crossing number, the later frame where a number repeats."""
     return {words[0] & 0xFFF: words for words in observed_frames(segment, lane)}
+
+
+# HISTOGRAMS
+
+READOUT_ADDRESSES = ([REG["HIST_STATUS"], REG["HIST_EVENTS"]]
+                     + [hist_window(histogram, bin_index) for histogram in range(HISTOGRAMS)
+                        for bin_index in range(HIST_BINS)])
+COUNT_MAX = 0xFFFFFFFF
+
+
+@dataclass
+class HistogramReadout:
+    """HIST_STATUS, HIST_EVENTS and the 256 window words of one readout, read in that order.
+
+    bins[h][b] is bin b of histogram h. cycles holds the first cycle of the
+    access phase of every read, in read order (status, events, then h = 0,
+    b = 0 upward), or is empty before the monitor has logged them.
+    """
+
+    status: int
+    events: int
+    bins: list
+    cycles: list
+
+    @property
+    def pending(self):
+        return self.status & HIST_PENDING
+
+    @property
+    def widths(self):
+        return tuple((self.status >> (16 + 2 * histogram)) & 0x3 for histogram in range(HISTOGRAMS))
+
+
+def find_readouts(segment):
+    """Every run of reads in the segment's APB log that follows READOUT_ADDRESSES exactly."""
+    readouts = []
+    accesses = segment.apb
+    count = len(READOUT_ADDRESSES)
+    index = 0
+    while index + count <= len(accesses):
+        run = accesses[index:index + count]
+        if all(not access[1] and access[2] & 0xFFC == address for access, address in zip(run, READOUT_ADDRESSES)):
+            values = [access[5] for access in run]
+            bins = [values[2 + HIST_BINS * histogram:2 + HIST_BINS * (histogram + 1)] for histogram in range(HISTOGRAMS)]
+            readouts.append(HistogramReadout(values[0], values[1], bins, [access[0] for access in run]))
+            index += count
+        else:
+            index += 1
+    return readouts
+
+
+def readout_problems(readout):
+    """Bins of each histogram against the event count, which must agree while nothing has saturated."""
+    problems = []
+    if readout.events == COUNT_MAX:
+        return problems
+    for histogram, row in enumerate(readout.bins):
+        if COUNT_MAX in row:
+            continue
+        if sum(row) != readout.events:
+            problems.append(f"histogram {histogram} ({HIST_NAMES[histogram]}) bins sum to {sum(row)}, "
+                            f"HIST_EVENTS reads {readout.events}")
+    return problems
+
+
+def hist_label(address):
+    position = window_position(address)
+    if position is not None:
+        histogram, bin_index = position
+        return f"HIST_WINDOW histogram {histogram} ({HIST_NAMES[histogram]}) bin {bin_index}"
+    names = {REG[name]: name for name in ("HIST_CTRL", "HIST_WIDTHS", "HIST_STATUS", "HIST_EVENTS")}
+    return names.get(address & 0xFFC, f"0x{address:03x}")
+
+
+def describe_frozen(histograms, cycle):
+    """Which bank the model has frozen in a cycle, and how it got there."""
+    bank = histograms.bank_at(cycle)
+    swap = histograms.swap_before(cycle)
+    origin = "since reset" if swap is None else f"by the swap in cycle {swap.cycle} (SWAP written in {swap.request})"
+    counted = f", events at phase 0 {bank.phase0s[0]} to {bank.phase0s[-1]}" if bank.phase0s else ""
+    return f"{bank.describe()} frozen {origin}{counted}"
+
+
+def check_histograms(segment, result, errors, limit=10, readout_from=None):
+    """Every histogram access against the model's frozen bank, and every readout's bins against its event count.
+
+    With readout_from, a full readout must start at or after that cycle and
+    lie wholly within one frozen bank. Returns how many histogram reads and
+    readouts were checked, and the readouts whose bin sums could not be
+    checked because the model puts a swap between their first and last read.
+    """
+    report = {"reads": 0, "readouts": 0, "straddled": 0}
+    histograms = getattr(result, "histograms", None)
+    if histograms is None:
+        errors("model gives no histograms")
+        return report
+    responses = result.apb_responses
+    if len(responses) != len(segment.apb):
+        errors(f"model answers {len(responses)} accesses, {len(segment.apb)} observed")
+        return report
+
+    # EVERY ACCESS
+    mismatches = []
+    for access, expected in zip(segment.apb, responses):
+        cycle, write, address, _, _, prdata, pslverr = access
+        if not is_hist_address(address):
+            continue
+        want_error = expected[1] if expected else None
+        if want_error is not None and bool(pslverr) != bool(want_error):
+            mismatches.append(f"{'write' if write else 'read'} of {hist_label(address)} at cycle {cycle} answered "
+                              f"pslverr {int(pslverr)}, model {int(want_error)}")
+        if write:
+            continue
+        report["reads"] += 1
+        want = histograms.read(address, cycle)
+        if prdata != want:
+            mismatches.append(f"{hist_label(address)} read at cycle {cycle} returned 0x{prdata:08x} ({prdata}), "
+                              f"model 0x{want:08x} ({want}) from {describe_frozen(histograms, cycle)}")
+    for message in mismatches[:limit]:
+        errors(message)
+    if len(mismatches) > limit:
+        errors(f"{len(mismatches) - limit} more histogram accesses differ from the model")
+
+    # BIN SUMS
+    closing = None
+    for readout in find_readouts(segment):
+        report["readouts"] += 1
+        if readout_from is not None and readout.cycles[0] >= readout_from:
+            closing = readout
+        if histograms.bank_at(readout.cycles[0]) is not histograms.bank_at(readout.cycles[-1]):
+            report["straddled"] += 1
+            continue
+        for problem in readout_problems(readout):
+            errors(f"readout from cycle {readout.cycles[0]}: {problem}")
+
+    # CLOSING READOUT
+    if readout_from is not None:
+        if closing is None:
+            errors(f"no full readout of the frozen bank from cycle {readout_from} on, "
+                   f"{len(READOUT_ADDRESSES)} reads in a row expected")
+        elif histograms.bank_at(closing.cycles[0]) is not histograms.bank_at(closing.cycles[-1]):
+            errors(f"the closing readout spans a swap (cycles {closing.cycles[0]} to {closing.cycles[-1]}), "
+                   "so its bins cannot be summed")
+    return report
+
+
+def every_event_frozen(readout, started, at_least=0):
+    """The closing readout of a run swapped once after its last update, which must hold every started event."""
+    if readout is None:
+        return ["no closing readout of the frozen bank"]
+    problems = []
+    if readout.pending:
+        problems.append(f"HIST_STATUS reads 0x{readout.status:08x} with PENDING set at the closing readout")
+    if started is None or readout.events != started or started < at_least:
+        problems.append(f"the frozen bank holds {readout.events} events, EVENTS reads {started}, "
+                        f"at least {at_least} expected")
+    return problems
+
+
+def check_wait_states(segment, result, errors):
+    """Wait states of every access: two for a window read, none for any other access."""
+    observed = getattr(segment, "apb_waits", None)
+    expected = getattr(result, "apb_waits", None)
+    if observed is None or expected is None or len(observed) != len(segment.apb) or len(expected) != len(observed):
+        errors("wait states not logged for every access or not given by the model")
+        return
+    for access, seen, want in zip(segment.apb, observed, expected):
+        if seen != want:
+            kind = "write" if access[1] else "read"
+            errors(f"{kind} of 0x{access[2]:03x} at cycle {access[0]} had {seen} wait state(s), model {want}")
+
+
+def swap_writes(segment):
+    """Access cycles of the SWAP writes in a segment's APB log."""
+    return [access[0] for access in segment.apb
+            if access[1] and access[2] & 0xFFC == REG["HIST_CTRL"] and access[3] & HIST_SWAP and access[4] & 1]

@@ -12,7 +12,7 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStream
 from common.runner import start_clock, watchdog
 
 from . import checks
-from .registers import COUNTERS, REG
+from .registers import COUNTERS, HIST_BINS, HIST_PENDING, HIST_SWAP, HISTOGRAMS, REG, hist_window
 from .stimulus import LINKS
 
 FRAME_WORDS = 48
@@ -114,7 +114,9 @@ class Segment:
 
     ready_cycle: int
     beats: list = field(default_factory=lambda: [[] for _ in LINKS])
-    apb: list = field(default_factory=list)  # (cycle, write, addr, data, strb, prdata, pslverr)
+    # (cycle, write, addr, data, strb, prdata, pslverr) with the first cycle of the access phase
+    apb: list = field(default_factory=list)
+    apb_waits: list = field(default_factory=list)  # wait states of each access in apb
     out: list = field(default_factory=list)  # (cycle, data, last)
     out_stalls: int = 0
     end_cycle: int | None = None
@@ -150,6 +152,16 @@ class TopEnv:
     otherwise. segment.halo_in and segment.halo_out keep every cycle in which
     a group was not all zero, and the output group is checked against the
     model's halo_out in every test.
+
+    segment.apb logs every APB access at the first cycle of its access phase,
+    and segment.apb_waits its wait states, which are checked against the
+    model. swap, swap_at, wait_swap_done, clean_start and read_histograms
+    drive the occupancy histograms. Every histogram read of every segment is
+    compared with result.histograms, and the bins of each full readout are
+    summed against its event count. When any segment of the run holds a SWAP
+    write, finish closes with a readout of the frozen bank after the
+    counters, kept in env.closing_readout, and fails when that readout is
+    missing from the log or spans a swap.
     """
 
     def __init__(self, dut, name="top", max_cycles=200_000):
@@ -169,8 +181,10 @@ class TopEnv:
         self.tau_pause = None
         self.tau_paused = False
         self.apb_intents = []  # (cycle, write, addr) of accesses placed on an exact cycle
+        self.apb_first = None  # first cycle of the access phase under way
         self.beat_intents = []  # (link, cycle) of beats that must transfer in exactly that cycle
         self.results = []  # model result per segment, filled by finish
+        self.closing_readout = None  # HistogramReadout that finish makes after a run with a swap
         self.next_ready_cycle = None
 
         self.links = [LinkDriver(dut, prefix, dut.clk_i) for prefix in LINKS]
@@ -319,6 +333,53 @@ class TopEnv:
         else:
             self.apb.read_nowait(addr)
 
+    # HISTOGRAMS
+
+    async def swap(self):
+        """Write SWAP at once and return the cycle C of its access phase.
+
+        Call it with no other access queued, because C is taken from the
+        cycle in which the master reports the write done. finish checks that
+        the write had its access phase in C.
+        """
+        await self.write(REG["HIST_CTRL"], HIST_SWAP)
+        cycle = self.cycle + 1
+        self.apb_intents.append((cycle, True, REG["HIST_CTRL"]))
+        return cycle
+
+    async def swap_at(self, cycle):
+        """Place a SWAP write with its access phase in cycle (at least 3 cycles ahead) and return cycle."""
+        await self.access_at(cycle, True, REG["HIST_CTRL"], HIST_SWAP)
+        return cycle
+
+    async def wait_swap_done(self, limit=64):
+        """Read HIST_STATUS until PENDING is 0 and return the last value read."""
+        for _ in range(limit):
+            status = await self.read(REG["HIST_STATUS"])
+            if not status & HIST_PENDING:
+                return status
+        raise AssertionError(f"HIST_STATUS.PENDING still 1 after {limit} reads")
+
+    async def clean_start(self):
+        """SWAP, wait for PENDING to clear and SWAP again, so the live bank starts empty. Returns both cycles."""
+        first = await self.swap()
+        await self.wait_swap_done()
+        return first, await self.swap()
+
+    async def read_histograms(self):
+        """Read HIST_STATUS, HIST_EVENTS and the 256 window words back to back and return a HistogramReadout.
+
+        finish compares every one of these reads with the model's frozen bank
+        in the cycle of the read and checks the bins of each histogram
+        against the event count.
+        """
+        status = await self.read(REG["HIST_STATUS"])
+        events = await self.read(REG["HIST_EVENTS"])
+        bins = []
+        for histogram in range(HISTOGRAMS):
+            bins.append([await self.read(hist_window(histogram, bin_index)) for bin_index in range(HIST_BINS)])
+        return checks.HistogramReadout(status, events, bins, [])
+
     # OUTPUT LANES
 
     def set_out_pause(self, pause):
@@ -440,19 +501,27 @@ class TopEnv:
                     segment.halo_in[side].append((edge, active, bx, group_lanes))
 
             # APB ACCESSES
+            # An access is logged at its first access-phase cycle, so a window read sits where its bank is chosen
             if reset_low and int(apb.pready.value):
                 self._error(f"pready_o high in reset at cycle {edge}")
             if int(apb.psel.value) and int(apb.penable.value) and not reset_low:
-                if int(apb.pready.value) and segment is not None and not self.in_reset:
-                    segment.apb.append((
-                        edge,
-                        bool(int(apb.pwrite.value)),
-                        apb.paddr.value.to_unsigned(),
-                        apb.pwdata.value.to_unsigned(),
-                        apb.pstrb.value.to_unsigned(),
-                        apb.prdata.value.to_unsigned(),
-                        bool(int(apb.pslverr.value)),
-                    ))
+                if self.apb_first is None:
+                    self.apb_first = edge
+                if int(apb.pready.value):
+                    first, self.apb_first = self.apb_first, None
+                    if segment is not None and not self.in_reset:
+                        segment.apb.append((
+                            first,
+                            bool(int(apb.pwrite.value)),
+                            apb.paddr.value.to_unsigned(),
+                            apb.pwdata.value.to_unsigned(),
+                            apb.pstrb.value.to_unsigned(),
+                            apb.prdata.value.to_unsigned(),
+                            bool(int(apb.pslverr.value)),
+                        ))
+                        segment.apb_waits.append(edge - first)
+            else:
+                self.apb_first = None
 
             # RELEASE PLANNED BEATS
             # A beat released now is driven after the next edge and transfers one edge later
@@ -536,7 +605,8 @@ class TopEnv:
         (folder / f"{self.name}_{index}.json").write_text(json.dumps(record))
 
     async def finish(self, lane_always_ready=True, min_frames=1):
-        """Drain, read the counters and check every segment and every lane against the model.
+        """Drain, read the counters, read the frozen bank after a run with a swap, and check every segment and
+        every lane against the model.
 
         lane_always_ready describes the main lane. The PUPPI, the jet and the
         tau lane count as always ready unless set_pup_pause, set_jet_pause or
@@ -547,6 +617,10 @@ class TopEnv:
         """
         await self.drain()
         readback = await self.read_all()
+        readout_from = None
+        if any(checks.swap_writes(segment) for segment in self.segments):
+            readout_from = self.cycle
+            self.closing_readout = await self.read_histograms()
         await self.wait_cycle(self.cycle + 3)
         self.segment.end_cycle = self.cycle
 
@@ -573,7 +647,20 @@ class TopEnv:
             result = self.run_model(segment, segment.end_cycle, ready, pup_ready, jet_ready, tau_ready)
             report = checks.check_lanes(segment, result, final, ready, pup_ready, errors=self._error,
                                         jet_ready=jet_ready, tau_ready=tau_ready)
+            hist_report = checks.check_histograms(segment, result, errors=self._error,
+                                                  readout_from=readout_from if final else None)
             checks.check_apb(segment, result, errors=self._error)
+            checks.check_wait_states(segment, result, errors=self._error)
+            if hist_report["reads"]:
+                self.log.info("histograms (segment %d): %d reads, %d full readouts, %d of them across a swap "
+                              "and not summed", index, hist_report["reads"], hist_report["readouts"],
+                              hist_report["straddled"])
+            if not final and checks.swap_writes(segment) and not hist_report["readouts"]:
+                self.log.info("segment %d swapped the histogram banks and was reset before a readout", index)
+            if final and self.closing_readout is not None:
+                self.log.info("closing readout: HIST_STATUS 0x%08x, %d events, bin sums %s",
+                              self.closing_readout.status, self.closing_readout.events,
+                              [sum(row) for row in self.closing_readout.bins])
             checks.check_halo(segment, result, errors=self._error)
             self.log.info("model counters (segment %d): %s", index,
                           " ".join(f"{name}={value}" for name, value in result.counters.items() if value))

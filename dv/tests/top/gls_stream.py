@@ -11,6 +11,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from common.runner import BUILD_ROOT, macro_models, start_clock
 from gpf_model import generator
 
+from . import checks
+from .helpers import counter_reads
 from .traffic import FIRST_BX, first_phase0, start
 
 EVENTS = 5
@@ -99,7 +101,10 @@ async def full_occupancy_gate_level(dut):
 
     The environment of the top-level tests checks every frame of the four
     lanes bit-exact against the model, with its CRC, the jets and the taus
-    against their textbook loops, and the counters.
+    against their textbook loops, and the counters. Once the lanes are quiet
+    the histogram banks are swapped, and the environment closes with a
+    readout of the frozen bank against the model, which must hold every
+    started event.
     """
     begin = time.monotonic()
     env = await start(dut, "full_occupancy_gate_level", EVENTS + 1)
@@ -111,7 +116,14 @@ async def full_occupancy_gate_level(dut):
     events = [source.full_occupancy(bx) for bx in generator.bx_sequence(FIRST_BX, EVENTS + 1)]
     lags = generator.random_lags(source.rng, len(events))
     env.plan(generator.stream(events, first_phase0(env), lags), exact=True)
+
+    # HISTOGRAMS
+    # The lanes drain long after the last update, so the swap freezes every event
+    await env.drain()
+    await env.swap()
     await env.finish(min_frames=EVENTS)
+    problems = checks.every_event_frozen(env.closing_readout, counter_reads(env)["EVENTS"], EVENTS)
+    assert not problems, f"{len(problems)} histogram check(s) failed, first: {problems[0]}"
 
     seconds = time.monotonic() - begin
     dut._log.info("MEASURE gls events=%d cycles=%d seconds=%.0f cycles_per_second=%.2f",

@@ -29,6 +29,7 @@ module gpf_top_cover
     input logic        penable_i,
     input logic        pwrite_i,
     input logic        pslverr_o,
+    input logic        pready_o,
     input logic [11:0] paddr_i,
     input logic [31:0] prdata_o,
 
@@ -1059,6 +1060,94 @@ module gpf_top_cover
   end
 
   `GPF_COVER(HaloResetWhileSideOpen, reset_while_open_q)
+
+  // OCCUPANCY HISTOGRAMS
+  // Taken at the ports of u_hist and its roles. An update is in flight from the record cycle R
+  // to R + 8.
+  localparam int unsigned HistUpdateLast = HistUpdateCycles - 1;
+  localparam int unsigned HistAgeW = $clog2(HistUpdateLast + 1);
+
+  logic [HistAgeW-1:0] hist_age_q;  // cycles since the record, 0 when idle
+  logic                hist_in_update;
+  logic                hist_last_update_cycle;
+  logic                hist_live_bank_q;
+  logic                hist_swapped;  // in S + 1
+  logic [ NumHist-1:0] hist_top_bin;
+  logic [         3:0] hist_width_used;
+  logic                hist_pending_q;
+  logic                hist_read_q;
+
+  assign hist_in_update = u_hist.record_valid_i || hist_age_q != '0;
+  assign hist_last_update_cycle = 32'(hist_age_q) == HistUpdateLast;
+  assign hist_swapped = u_hist.live_bank_q != hist_live_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_age_q       <= '0;
+      hist_live_bank_q <= 1'b0;
+      hist_pending_q   <= 1'b0;
+      hist_read_q      <= 1'b0;
+    end else begin
+      if (u_hist.record_valid_i) hist_age_q <= HistAgeW'(1);
+      else if (hist_last_update_cycle) hist_age_q <= '0;
+      else if (hist_age_q != '0) hist_age_q <= hist_age_q + 1'b1;
+      hist_live_bank_q <= u_hist.live_bank_q;
+      hist_pending_q   <= u_hist.pending_o;
+      hist_read_q      <= u_hist.read_req_i;
+    end
+  end
+
+  always_comb begin
+    hist_width_used = '0;
+    for (int h = 0; h < NumHist; h++) begin
+      hist_width_used[u_hist.live_widths_q[h]] = 1'b1;
+    end
+  end
+
+  for (genvar h = 0; h < NumHist; h++) begin : g_hist_top
+    assign hist_top_bin[h] = u_hist.record_valid_i
+        && (32'(u_hist.record_value_i[h]) >> u_hist.live_widths_q[h]) >= HistBins - 1;
+  end
+
+  // A bank made live with each width, one point per width
+  `GPF_COVER(HistLiveAtWidth0, hist_swapped && hist_width_used[0])
+  `GPF_COVER(HistLiveAtWidth1, hist_swapped && hist_width_used[1])
+  `GPF_COVER(HistLiveAtWidth2, hist_swapped && hist_width_used[2])
+  `GPF_COVER(HistLiveAtWidth3, hist_swapped && hist_width_used[3])
+
+  // A record adding to bin 31, one point per histogram
+  `GPF_COVER(HistTopBinTracks, hist_top_bin[0])
+  `GPF_COVER(HistTopBinHadronic, hist_top_bin[1])
+  `GPF_COVER(HistTopBinEm, hist_top_bin[2])
+  `GPF_COVER(HistTopBinMuons, hist_top_bin[3])
+  `GPF_COVER(HistTopBinBuilt, hist_top_bin[4])
+  `GPF_COVER(HistTopBinMainSurvivors, hist_top_bin[5])
+  `GPF_COVER(HistTopBinPuppiSurvivors, hist_top_bin[6])
+  `GPF_COVER(HistTopBinPvCharged, hist_top_bin[7])
+
+  // Swap requests against the update and a waiting swap
+  `GPF_COVER(HistSwapInRecordCycle, u_hist.swap_req_i && u_hist.record_valid_i)
+  `GPF_COVER(HistSwapInLastUpdateCycle, u_hist.swap_req_i && hist_last_update_cycle)
+  `GPF_COVER(HistSwapWaitsForUpdate, u_hist.pending_o && !hist_pending_q)
+  `GPF_COVER(HistWaitingRequestAbsorbed, u_hist.swap_req_i && u_hist.pending_o)
+  `GPF_COVER(HistRequestAfterSwapCycle, u_hist.swap_req_i && hist_pending_q && !u_hist.pending_o)
+  `GPF_COVER(HistWindowReadInSwapCycle, hist_read_q && hist_pending_q && !u_hist.pending_o)
+
+  `GPF_COVER(HistWindowWriteRefused,
+             psel_i && penable_i && pready_o && pwrite_i && paddr_i[11:10] == 2'b01 && pslverr_o)
+
+  // Reset of this instance in the middle of an update. As for the exchange above, these two flops
+  // have no reset and start from their initial values.
+  logic hist_update_before_q = 1'b0;
+  logic hist_reset_in_update_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    hist_update_before_q <= rst_ni && hist_in_update;
+    if (!rst_ni) hist_reset_in_update_q <= hist_reset_in_update_q || hist_update_before_q;
+    else hist_reset_in_update_q <= 1'b0;
+  end
+
+  `GPF_COVER(HistResetInUpdate, hist_reset_in_update_q)
 
 endmodule
 

@@ -39,13 +39,17 @@ REG = {
     "TAU_SEED": 0x0D4,
     "TAU_CONE": 0x0D8,
     "TAU_ISO": 0x0DC,
+    "HIST_CTRL": 0x018,
+    "HIST_WIDTHS": 0x01C,
+    "HIST_STATUS": 0x020,
+    "HIST_EVENTS": 0x024,
 }
 REG.update({f"PUPPI_MEDIAN{band}": 0x090 + 4 * band for band in range(4)})
 REG.update({f"PUPPI_RMS{band}": 0x0A0 + 4 * band for band in range(4)})
 REG.update({f"HAD_RES{entry}": 0x100 + 4 * entry for entry in range(16)})
 REG.update({f"EM_RES{entry}": 0x140 + 4 * entry for entry in range(16)})
 
-VERSION = 0x00010400
+VERSION = 0x00010500
 
 # Reset value and writable bits of the jet settings
 JET_SETTINGS = {
@@ -60,6 +64,13 @@ TAU_SETTINGS = {
     "TAU_CONE": (525 | 8404 << 16, 0xFFFF_FFFF),
     "TAU_ISO": (64, 0x0000_00FF),
 }
+
+HIST_WINDOW = 0x400
+HISTOGRAMS = 8
+HIST_BINS = 32
+HIST_RESET_WIDTHS = 0x6A01  # 1, 0, 0, 0, 2, 2, 2, 1 for h = 0 to 7
+HIST_PENDING = 1 << 0
+HIST_SWAP = 1 << 0
 
 STATUS_LOCKED = 1 << 0
 STATUS_COMMIT_BUSY = 1 << 1
@@ -131,3 +142,20 @@ def tau_cone(signal_dr2, iso_dr2):
 
 def tau_iso(rel_iso):
     return rel_iso & 0xFF
+
+
+def hist_window(histogram, bin_index):
+    return HIST_WINDOW + 128 * histogram + 4 * bin_index
+
+
+def hist_widths(widths):
+    """HIST_WIDTHS word from the eight bin widths, h = 0 first."""
+    word = 0
+    for histogram, width in enumerate(widths):
+        word |= (width & 0x3) << (2 * histogram)
+    return word
+
+
+def is_hist_address(address):
+    register = address & 0xFFC
+    return 0x018 <= register <= 0x024 or HIST_WINDOW <= register < HIST_WINDOW + 128 * HISTOGRAMS

@@ -1,4 +1,5 @@
 import copy
+import dataclasses
 import math
 import zlib
 
@@ -10,6 +11,7 @@ import gpf_model
 from . import checks
 from . import stimulus as st
 from .env import FRAME_WORDS, Segment
+from .registers import HIST_BINS, HIST_RESET_WIDTHS, HIST_SWAP, HIST_WINDOW, HISTOGRAMS, REG, hist_window
 
 
 def model_run(segment, end_cycle):
@@ -480,3 +482,281 @@ def test_tau_textbook_runs_on_every_event(traffic):
     report = checks.check_lanes(segment, result, final=True, out_ready=True, pup_ready=True, errors=list().append)
     assert report["tau_textbook_events"] == len(result.events)
     assert sum(checks.tau_header_fields(words[0])["taus"] for words in result.tau_frames) > 0
+
+
+# HISTOGRAMS
+
+SWAP = (True, REG["HIST_CTRL"], HIST_SWAP)
+STATUS_READ = (False, REG["HIST_STATUS"], 0)
+READOUT = ([STATUS_READ, (False, REG["HIST_EVENTS"], 0)]
+           + [(False, hist_window(histogram, bin_index), 0) for histogram in range(HISTOGRAMS)
+              for bin_index in range(HIST_BINS)])
+UPDATE_FIRST = 222  # the record of the event at phase 0 P is in flight in P + 222 to P + 230
+UPDATE_LAST = 230
+WINDOW_WAITS = 2
+
+
+def is_window_read(write, address):
+    return not write and HIST_WINDOW <= address & 0xFFC < HIST_WINDOW + 128 * HISTOGRAMS
+
+
+def apb_segment(segment, accesses, first_cycle):
+    """The segment's beats with back-to-back accesses from first_cycle, each answered and timed as the model says."""
+    log, cycle = [], first_cycle
+    for write, address, data in accesses:
+        log.append((cycle, write, address, data, 0xF))
+        cycle += 2 + (WINDOW_WAITS if is_window_read(write, address) else 0)
+    trace = gpf_model.Trace(ready_cycle=segment.ready_cycle, beats=segment.beats, apb=log, end_cycle=cycle + 20)
+    result = gpf_model.Model().run(trace)
+
+    observed = Segment(ready_cycle=segment.ready_cycle, beats=segment.beats)
+    for (cycle, write, address, data, strobes), answer in zip(log, result.apb_responses):
+        assert answer is not None, f"the model cannot answer the access of 0x{address:03x} at cycle {cycle}"
+        observed.apb.append((cycle, write, address, data, strobes, 0 if write else answer[0], bool(answer[1])))
+    observed.apb_waits = list(result.apb_waits)
+    return observed, result
+
+
+def last_update(result):
+    return max(phase0 for phase0, _ in result.records) + UPDATE_LAST
+
+
+def readout_start(segment):
+    """Index in the APB log of the last HIST_STATUS read that is followed by a HIST_EVENTS read."""
+    starts = [index for index, access in enumerate(segment.apb[:-1])
+              if access[2] == REG["HIST_STATUS"] and segment.apb[index + 1][2] == REG["HIST_EVENTS"]]
+    return starts[-1]
+
+
+def read_index(segment, address):
+    """Index of the read of address in the last readout."""
+    start = readout_start(segment)
+    return next(index for index in range(start, len(segment.apb)) if segment.apb[index][2] == address)
+
+
+def copy_log(segment):
+    return dataclasses.replace(segment, apb=list(segment.apb), apb_waits=list(segment.apb_waits))
+
+
+def with_read(segment, index, value):
+    changed = copy_log(segment)
+    cycle, write, address, data, strobes, _, pslverr = changed.apb[index]
+    changed.apb[index] = (cycle, write, address, data, strobes, value, pslverr)
+    return changed
+
+
+def hist_errors(segment, result, readout_from=None):
+    errors = []
+    report = checks.check_histograms(segment, result, errors.append, readout_from=readout_from)
+    return errors, report
+
+
+def read_mismatches(errors):
+    return [error for error in errors if " read at cycle " in error]
+
+
+@pytest.fixture(scope="module")
+def closing(traffic):
+    """A SWAP after the last update, one HIST_STATUS read, then the full readout of the frozen bank."""
+    segment, result = traffic
+    observed, hist_result = apb_segment(segment, [SWAP, STATUS_READ] + READOUT, last_update(result) + 10)
+    return observed, hist_result, observed.apb[2][0]
+
+
+def spec_bins(records, widths_word=HIST_RESET_WIDTHS):
+    """Bins of every histogram by the bin rule min(v >> w, 31), apart from the model's bank code."""
+    bins = [[0] * HIST_BINS for _ in range(HISTOGRAMS)]
+    for _, values in records:
+        for histogram, value in enumerate(values):
+            width = (widths_word >> (2 * histogram)) & 0x3
+            bins[histogram][min(value >> width, HIST_BINS - 1)] += 1
+    return bins
+
+
+def test_hist_readout_equal_to_model_passes(closing):
+    segment, result, readout_from = closing
+    errors, report = hist_errors(segment, result, readout_from)
+    checks.check_apb(segment, result, errors.append)
+    checks.check_wait_states(segment, result, errors.append)
+    assert errors == []
+    assert report == {"reads": 1 + len(READOUT), "readouts": 1, "straddled": 0}
+
+    readouts = checks.find_readouts(segment)
+    assert len(readouts) == 1 and readouts[0].cycles[0] == readout_from
+    readout = readouts[0]
+    assert readout.status == HIST_RESET_WIDTHS << 16
+    assert readout.events == len(result.records) >= 10
+    assert readout.bins == spec_bins(result.records)
+    assert segment.apb_waits == [WINDOW_WAITS if is_window_read(access[1], access[2]) else 0
+                                 for access in segment.apb]
+    assert checks.every_event_frozen(readout, result.counters["EVENTS"], at_least=10) == []
+
+
+@pytest.mark.parametrize("position", ["first", "busiest", "last"])
+def test_hist_bin_off_by_one_caught(closing, position):
+    segment, result, readout_from = closing
+    readout = checks.find_readouts(segment)[0]
+    histogram, bin_index = {"first": (0, 0), "last": (HISTOGRAMS - 1, HIST_BINS - 1),
+                            "busiest": (4, int(np.argmax(readout.bins[4])))}[position]
+    index = read_index(segment, hist_window(histogram, bin_index))
+    errors, _ = hist_errors(with_read(segment, index, segment.apb[index][5] + 1), result, readout_from)
+    assert any(error.startswith(f"HIST_WINDOW histogram {histogram} ") and f" bin {bin_index} read at cycle" in error
+               for error in errors), errors
+    assert any(f"histogram {histogram} " in error and f"bins sum to {readout.events + 1}" in error
+               for error in errors), errors
+
+
+def test_hist_missing_readout_caught(traffic):
+    segment, result = traffic
+    observed, hist_result = apb_segment(segment, [SWAP, STATUS_READ], last_update(result) + 10)
+    readout_from = observed.apb[-1][0] + 2
+    errors, report = hist_errors(observed, hist_result, readout_from)
+    assert report["readouts"] == 0
+    assert any(error.startswith(f"no full readout of the frozen bank from cycle {readout_from}") for error in errors)
+    assert checks.every_event_frozen(None, hist_result.counters["EVENTS"]) == ["no closing readout of the frozen bank"]
+
+
+@pytest.mark.parametrize("gap", ["skipped bin", "read between", "write between", "bins out of order"])
+def test_hist_gap_in_readout_caught(traffic, gap):
+    segment, result = traffic
+    readout = list(READOUT)
+    middle = 2 + 3 * HIST_BINS + 5
+    if gap == "skipped bin":
+        del readout[middle]
+    elif gap == "read between":
+        readout.insert(middle, (False, REG["ID"], 0))
+    elif gap == "write between":
+        readout.insert(middle, (True, REG["HIST_WIDTHS"], HIST_RESET_WIDTHS))
+    else:
+        readout[middle], readout[middle + 1] = readout[middle + 1], readout[middle]
+    observed, hist_result = apb_segment(segment, [SWAP, STATUS_READ] + readout, last_update(result) + 10)
+    readout_from = observed.apb[2][0]
+    errors, report = hist_errors(observed, hist_result, readout_from)
+    assert read_mismatches(errors) == []
+    assert report["readouts"] == 0
+    assert any(error.startswith("no full readout of the frozen bank") for error in errors), errors
+
+
+@pytest.fixture(scope="module")
+def straddled(traffic):
+    """A SWAP while the last record is in flight and the readout straight after, so the swap falls inside it."""
+    segment, result = traffic
+    last = max(phase0 for phase0, _ in result.records)
+    observed, hist_result = apb_segment(segment, [SWAP] + READOUT, last + UPDATE_FIRST + 1)
+    return observed, hist_result, observed.apb[1][0]
+
+
+def test_hist_readout_across_swap_caught(straddled):
+    segment, result, readout_from = straddled
+    swap_cycle = result.histograms.swaps[0].cycle
+    readout = checks.find_readouts(segment)[0]
+    assert readout.cycles[0] < swap_cycle < readout.cycles[-1]
+
+    errors, report = hist_errors(segment, result, readout_from)
+    assert read_mismatches(errors) == []
+    assert report["straddled"] == 1
+    assert any("the closing readout spans a swap" in error for error in errors), errors
+    assert any("PENDING set" in problem for problem in checks.every_event_frozen(readout, result.counters["EVENTS"]))
+
+    # Only the closing readout must lie within one bank, and an earlier one is counted instead
+    errors, report = hist_errors(segment, result)
+    assert errors == [] and report["straddled"] == 1
+
+
+def test_hist_bad_bin_sum_caught_where_the_model_agrees(closing):
+    """A frozen bank whose bins do not add up fails even when the model holds the same bank."""
+    segment, result, readout_from = closing
+    index = read_index(segment, hist_window(2, 1))
+    cycle, value = segment.apb[index][0], segment.apb[index][5]
+    broken = copy.copy(result)
+    broken.histograms = copy.deepcopy(result.histograms)
+    broken.histograms.bank_at(cycle).bins[2][1] += 1
+    errors, _ = hist_errors(with_read(segment, index, value + 1), broken, readout_from)
+    assert read_mismatches(errors) == []
+    assert [error for error in errors if "bins sum to" in error] == [
+        f"readout from cycle {readout_from}: histogram 2 (EM clusters) bins sum to "
+        f"{len(result.records) + 1}, HIST_EVENTS reads {len(result.records)}"]
+
+
+def test_bin_sum_rule_independent_of_model():
+    rows = [[0] * HIST_BINS for _ in range(HISTOGRAMS)]
+    for histogram, row in enumerate(rows):
+        row[histogram] = 3
+        row[HIST_BINS - 1] = 2
+    readout = checks.HistogramReadout(0, 5, rows, [])
+    assert checks.readout_problems(readout) == []
+
+    short = copy.deepcopy(readout)
+    short.bins[6][6] = 2
+    assert [problem.split(" (")[0] for problem in checks.readout_problems(short)] == ["histogram 6"]
+
+    # The sum holds only while nothing has saturated
+    saturated = copy.deepcopy(short)
+    saturated.bins[6][0] = checks.COUNT_MAX
+    assert checks.readout_problems(saturated) == []
+    assert checks.readout_problems(dataclasses.replace(short, events=checks.COUNT_MAX)) == []
+
+
+@pytest.mark.parametrize("delta", [1, -1])
+def test_hist_wrong_event_count_caught(closing, delta):
+    segment, result, readout_from = closing
+    index = read_index(segment, REG["HIST_EVENTS"])
+    events = segment.apb[index][5]
+    changed = with_read(segment, index, events + delta)
+    errors, _ = hist_errors(changed, result, readout_from)
+    assert any(error.startswith(f"HIST_EVENTS read at cycle {segment.apb[index][0]} returned") for error in errors)
+    assert len([error for error in errors if "bins sum to" in error]) == HISTOGRAMS
+
+    readout = checks.find_readouts(changed)[0]
+    right = checks.find_readouts(segment)[0]
+    for problems in (checks.every_event_frozen(readout, result.counters["EVENTS"]),
+                     checks.every_event_frozen(right, result.counters["EVENTS"] + delta)):
+        assert len(problems) == 1 and problems[0].startswith("the frozen bank holds"), problems
+
+
+@pytest.mark.parametrize("fault", ["pending", "width of h = 5", "width of h = 0"])
+def test_hist_wrong_status_caught(closing, fault):
+    segment, result, readout_from = closing
+    index = read_index(segment, REG["HIST_STATUS"])
+    status = segment.apb[index][5]
+    wrong = {"pending": status | 1, "width of h = 5": status ^ 1 << (16 + 2 * 5),
+             "width of h = 0": status ^ 1 << 17}[fault]
+    changed = with_read(segment, index, wrong)
+    errors, _ = hist_errors(changed, result, readout_from)
+    assert any(error.startswith(f"HIST_STATUS read at cycle {segment.apb[index][0]} returned") for error in errors)
+    if fault == "pending":
+        readout = checks.find_readouts(changed)[0]
+        assert any("PENDING set" in problem
+                   for problem in checks.every_event_frozen(readout, result.counters["EVENTS"]))
+
+
+@pytest.mark.parametrize("waits", [0, 1, 3])
+def test_window_read_wait_states_caught(closing, waits):
+    segment, result, _ = closing
+    index = read_index(segment, hist_window(5, 17))
+    changed = copy_log(segment)
+    changed.apb_waits[index] = waits
+    errors = []
+    checks.check_wait_states(changed, result, errors.append)
+    cycle = segment.apb[index][0]
+    assert errors == [f"read of 0x{hist_window(5, 17):03x} at cycle {cycle} had {waits} wait state(s), model 2"]
+
+
+def test_register_read_wait_states_caught(closing):
+    segment, result, _ = closing
+    for address in (REG["HIST_STATUS"], REG["HIST_EVENTS"]):
+        index = read_index(segment, address)
+        changed = copy_log(segment)
+        changed.apb_waits[index] = 2
+        errors = []
+        checks.check_wait_states(changed, result, errors.append)
+        assert len(errors) == 1, errors
+        assert errors[0].startswith(f"read of 0x{address:03x}") and errors[0].endswith("had 2 wait state(s), model 0")
+
+
+def test_unlogged_wait_states_caught(closing):
+    segment, result, _ = closing
+    changed = dataclasses.replace(segment, apb_waits=segment.apb_waits[:-1])
+    errors = []
+    checks.check_wait_states(changed, result, errors.append)
+    assert errors == ["wait states not logged for every access or not given by the model"]

@@ -7,8 +7,9 @@ from gpf_model import Model, regs
 
 from . import checks
 from . import stimulus as st
-from .registers import (COUNTERS, JET_COUNTERS, JET_SETTINGS, REG, STATUS_COMMIT_BUSY, STATUS_COMMIT_PENDING,
-                        TAU_COUNTERS, TAU_SETTINGS, VERSION, region_center, tau_cone, tau_iso, tau_seed)
+from .registers import (COUNTERS, HIST_BINS, HIST_RESET_WIDTHS, HIST_SWAP, HISTOGRAMS, JET_COUNTERS, JET_SETTINGS,
+                        REG, STATUS_COMMIT_BUSY, STATUS_COMMIT_PENDING, TAU_COUNTERS, TAU_SETTINGS, VERSION,
+                        hist_widths, hist_window, region_center, tau_cone, tau_iso, tau_seed)
 from .traffic import commit, first_phase0, random_events, rng_for, run_module, settle, start, wait_not_busy
 
 UNMAPPED = 0x0E0  # first offset after the tau settings
@@ -417,6 +418,17 @@ def observed_tau_counts(env):
     }
 
 
+async def commit_during_traffic(env, rng, count, problems):
+    """Random events from the next cadence and a COMMIT while they run, which must set COMMIT_BUSY."""
+    phase0 = env.cycle + st.PERIOD
+    env.plan(st.schedule(random_events(rng, count), phase0), exact=True)
+    await env.wait_cycle(phase0 + 3 * st.PERIOD + 20)
+    await env.write(REG["COMMIT"], 1)
+    if not await env.read(REG["STATUS"]) & STATUS_COMMIT_BUSY:
+        problems.append("COMMIT_BUSY not set by a COMMIT during traffic")
+    return phase0
+
+
 async def lane_register_map(dut, name, lane, settings, counters, observed, objects, traffic_settings=None):
     """Reset values, writable bits and strobes of a lane's settings, their refusal while busy, and its counters.
 
@@ -476,13 +488,7 @@ async def lane_register_map(dut, name, lane, settings, counters, observed, objec
             problems.append("COMMIT with no event in flight not applied at once")
 
     # REFUSED WHILE BUSY
-    rng = rng_for(name)
-    phase0 = env.cycle + st.PERIOD
-    env.plan(st.schedule(random_events(rng, count), phase0), exact=True)
-    await env.wait_cycle(phase0 + 3 * st.PERIOD + 20)
-    await env.write(REG["COMMIT"], 1)
-    if not await env.read(REG["STATUS"]) & STATUS_COMMIT_BUSY:
-        problems.append("COMMIT_BUSY not set by a COMMIT during traffic")
+    phase0 = await commit_during_traffic(env, rng_for(name), count, problems)
     for register, (_, mask) in settings.items():
         if not await write_answer(env, REG[register], ~shadow[register] & mask):
             problems.append(f"write of {register} while COMMIT_BUSY is 1 not answered with pslverr")
@@ -528,6 +534,103 @@ async def tau_register_map(dut):
                             ["TAU_TAUS", "TAU_ISOLATED", "TAU_LOST_SEEDS"], traffic)
 
 
+# HISTOGRAM REGISTERS
+
+HIST_RESET = {"HIST_CTRL": 0, "HIST_WIDTHS": HIST_RESET_WIDTHS, "HIST_STATUS": HIST_RESET_WIDTHS << 16,
+              "HIST_EVENTS": 0}
+HIST_WIDTHS_MASK = 0x0000_FFFF
+HIST_UNMAPPED = (0x028, 0x03C)  # between HIST_EVENTS and REGION_CENTER
+WINDOW_PROBES = (hist_window(0, 0), hist_window(2, 13), hist_window(HISTOGRAMS - 1, HIST_BINS - 1),
+                 hist_window(4, 6) | 0x3)
+PROBE_WIDTHS = (3, 2, 1, 0, 3, 0, 1, 2)
+
+
+@cocotb.test()
+async def hist_register_map(dut):
+    """Reset values of the histogram registers and window words, HIST_WIDTHS bits and strobes, HIST_CTRL reading 0
+    and swapping only on a strobed 1, writes of HIST_STATUS, HIST_EVENTS and the window refused with pslverr and
+    counted, the unmapped words beside them, and SWAP and HIST_WIDTHS accepted while COMMIT_BUSY is 1."""
+    name = "hist_register_map"
+    count = 12
+    env = await start(dut, name, count + 8)
+    problems = []
+
+    # RESET VALUES
+    for register, reset in HIST_RESET.items():
+        if (value := await env.read(REG[register])) != reset:
+            problems.append(f"{register} reads 0x{value:08x} after reset, spec 0x{reset:08x}")
+    for address in WINDOW_PROBES:
+        if (value := await env.read(address)) != 0:
+            problems.append(f"window word 0x{address:03x} reads 0x{value:08x} after reset")
+
+    # WRITABLE BITS AND STROBES
+    await env.write(REG["HIST_WIDTHS"], 0xFFFF_FFFF)
+    if (value := await env.read(REG["HIST_WIDTHS"])) != HIST_WIDTHS_MASK:
+        problems.append(f"HIST_WIDTHS reads 0x{value:08x} after all ones, mask 0x{HIST_WIDTHS_MASK:08x}")
+    await env.write(REG["HIST_WIDTHS"], 0)
+    if (value := await env.read(REG["HIST_WIDTHS"])) != 0:
+        problems.append(f"HIST_WIDTHS reads 0x{value:08x} after zero")
+    for strobe in (0x1, 0x2, 0x4, 0x8, 0x5, 0xA):
+        before = await env.read(REG["HIST_WIDTHS"])
+        data = 0xA5C3_3CA5 ^ strobe * 0x0101_0101
+        await env.write(REG["HIST_WIDTHS"], data, strobe)
+        want = (before & ~strobe_mask(strobe) | data & strobe_mask(strobe)) & HIST_WIDTHS_MASK
+        if (value := await env.read(REG["HIST_WIDTHS"])) != want:
+            problems.append(f"HIST_WIDTHS reads 0x{value:08x} after a write with strobes {strobe:04b}, "
+                            f"spec 0x{want:08x}")
+
+    # HIST_CTRL reads 0 and swaps on a 1 in bit 0 with its byte strobed, so two swaps freeze the written widths
+    await env.write(REG["HIST_WIDTHS"], hist_widths(PROBE_WIDTHS))
+    for data, strobe in ((0xFFFF_FFFE, 0xF), (HIST_SWAP, 0xE)):
+        if await write_answer(env, REG["HIST_CTRL"], data, strobe):
+            problems.append(f"write of 0x{data:08x} to HIST_CTRL with strobes {strobe:04b} answered pslverr")
+        if (value := await env.read(REG["HIST_CTRL"])) != 0:
+            problems.append(f"HIST_CTRL reads 0x{value:08x}")
+    for _ in range(2):
+        if await write_answer(env, REG["HIST_CTRL"], HIST_SWAP):
+            problems.append("SWAP answered pslverr")
+    if (value := await env.read(REG["HIST_STATUS"])) != hist_widths(PROBE_WIDTHS) << 16:
+        problems.append(f"HIST_STATUS reads 0x{value:08x} after two swaps, the written widths give "
+                        f"0x{hist_widths(PROBE_WIDTHS) << 16:08x}")
+
+    # READ-ONLY, WINDOW AND UNMAPPED
+    errors_before = await env.read(COUNTERS["APB_ERRORS"])
+    refused = [REG["HIST_STATUS"], REG["HIST_EVENTS"], *WINDOW_PROBES, *HIST_UNMAPPED]
+    for address in refused:
+        if not await write_answer(env, address, 0xFFFF_FFFF):
+            problems.append(f"write of 0x{address:03x} not answered with pslverr")
+    errors_after = await env.read(COUNTERS["APB_ERRORS"])
+    if errors_after - errors_before != len(refused):
+        problems.append(f"APB_ERRORS went from {errors_before} to {errors_after} over {len(refused)} refused writes")
+    window_waits = [wait for access, wait in zip(env.segment.apb, env.segment.apb_waits)
+                    if access[1] and access[2] in WINDOW_PROBES]
+    if window_waits != [0] * len(WINDOW_PROBES):
+        problems.append(f"window writes had wait states {window_waits}")
+    for address, want in ((REG["HIST_STATUS"], hist_widths(PROBE_WIDTHS) << 16), (REG["HIST_EVENTS"], 0),
+                          *((address, 0) for address in WINDOW_PROBES), *((address, 0) for address in HIST_UNMAPPED)):
+        if (value := await env.read(address)) != want:
+            problems.append(f"0x{address:03x} reads 0x{value:08x} after a refused write, 0x{want:08x} before")
+
+    # ACCEPTED WHILE BUSY
+    phase0 = await commit_during_traffic(env, rng_for(name), count, problems)
+    if await write_answer(env, REG["HIST_WIDTHS"], HIST_RESET_WIDTHS):
+        problems.append("write of HIST_WIDTHS while COMMIT_BUSY is 1 answered pslverr")
+    if await write_answer(env, REG["HIST_CTRL"], HIST_SWAP):
+        problems.append("SWAP while COMMIT_BUSY is 1 answered pslverr")
+    if (value := await env.read(REG["HIST_WIDTHS"])) != HIST_RESET_WIDTHS:
+        problems.append(f"HIST_WIDTHS reads 0x{value:08x} after a write while busy")
+    await wait_not_busy(env)
+
+    # A swap after the traffic, so finish reads out the bank that counted it
+    await env.wait_cycle(phase0 + (count + 4) * st.PERIOD + 240)
+    await env.write(REG["HIST_CTRL"], HIST_SWAP)
+    await env.finish(min_frames=count)
+
+    for problem in problems:
+        env.log.error(problem)
+    assert not problems, f"{len(problems)} register check(s) failed, first: {problems[0]}"
+
+
 CASES = [
     "commit_mid_run",
     "shadow_write_refused_while_busy",
@@ -539,6 +642,7 @@ CASES = [
     "commit_again_after_drain",
     "jet_register_map",
     "tau_register_map",
+    "hist_register_map",
 ]
 
 

@@ -5,55 +5,35 @@ from dataclasses import replace
 import cocotb
 import numpy as np
 import pytest
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from gpf_model import Model, Trace, generator
 from gpf_model.accuracy import mht_accuracy
 from gpf_model.formats import CAPACITY, LINKS, Cluster, Track
 from gpf_model.jets import run_jets
 
 from . import checks
+from . import lane_runs as lr
 from . import stimulus as st
-from .env import TopEnv
-from .helpers import counter_reads, table_test
-from .registers import COUNTERS, REG, jet_cone, jet_ht, jet_seed, region_center, region_core, region_halo
-from .traffic import (FIRST_BX, LEAD_IN, cycles_for, event_list, first_phase0, rng_for, run_module, start,
-                      wait_not_busy)
+from .helpers import table_test
+from .lane_runs import (LONG_STALLS, PLAIN_STREAM, VERTEX_Z0, commit_settings, decided, dr2, drops, header_cycles,
+                        latency_problems, link_pt, signed, stalls_at, token_problems, wrap, write_settings)
+from .registers import (COUNTERS, HIST_RESET_WIDTHS, REG, jet_cone, jet_ht, jet_seed, region_center, region_core,
+                        region_halo)
+from .traffic import FIRST_BX, LEAD_IN, first_phase0, rng_for, run_module, start, wait_not_busy
 
 LATENCY = 256
 JET_LATENCY = 364
-JET_DECISION = 361
-JET_FRAME_WORDS = 20
 JET_BUFFER_LIMIT = 20
 JET_SLOTS = 16
 PUP_SLOTS = 46
 JET_PT_MAX = 0xFFFF
 EMPTY_MHT_PHI = 399
-VERTEX_Z0 = 40
 JET_FIELDS = ("seed_threshold", "cone_dr2", "ht_threshold", "ht_eta")
-
-
-# Every PV track and every core cluster with a PV lane in its cone enters the PUPPI stream at its own pt.
-# Nothing links, no resolution cut applies and every such neutral weighs 256.
-PLAIN_STREAM = {"HAD_DR2": 0, "EM_DR2": 0, "MU_DR2": 0, "RES_K": 0, "PUPPI_R2": 1 | 0xFFFF << 16,
-                "PUP_THR_HADRON": 1, "PUP_THR_ELECTRON": 1, "PUP_THR_MUON": 1, "PUP_THR_NEUTRAL": 1,
-                "PUP_THR_PHOTON": 1}
-PLAIN_STREAM.update({f"PUPPI_MEDIAN{band}": 0x8000 for band in range(4)})
-PLAIN_STREAM.update({f"PUPPI_RMS{band}": 0 for band in range(4)})
 
 # Core of 1022 x 1022 around the origin, no halo
 WIDE_REGION = {"REGION_CORE": region_core(511, 511), "REGION_HALO": region_halo(0, 0)}
 
 
 # FRAME FIELDS
-
-def signed(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
-def wrap(phi):
-    return phi - 1440 if phi >= 720 else phi + 1440 if phi < -720 else phi
-
 
 def candidate(word):
     """(pt, eta, phi) of a PUPPI candidate word."""
@@ -84,17 +64,6 @@ def frame_problems(words, config):
 
 # CONE BY THE SPECIFICATION
 
-def clamp(value):
-    return max(-256, min(256, value))
-
-
-def cone_dr2(position, seed):
-    """dR squared of a candidate (eta, phi) to a seed, as the jet stage computes it."""
-    deta = clamp(position[0] - seed[0])
-    dphi = clamp(wrap(position[1] - seed[1]))
-    return deta * deta + dphi * dphi
-
-
 def slot_positions(event):
     return [candidate(word)[1:] for word in event.pup_emitted_words]
 
@@ -115,17 +84,12 @@ def jet_of(event, slot):
 # Positions are global and the region is centred at the origin unless a case says otherwise, so a track's
 # candidate word carries its eta and phi.
 
-def track_pt(out_pt):
-    """Link pt that gives the output pt, 0.25 GeV units."""
-    return 0xFFFF if out_pt >= 16383 else 2 * out_pt
-
-
 def track(eta, phi, out_pt, charge=1):
-    return Track(pt=track_pt(out_pt), eta=eta, phi=phi, z0=VERTEX_Z0, d0=0, quality=5, charge=charge)
+    return Track(pt=link_pt(out_pt), eta=eta, phi=phi, z0=VERTEX_Z0, d0=0, quality=5, charge=charge)
 
 
 def neutral(eta, phi, out_pt):
-    return Cluster(pt=track_pt(out_pt), eta=eta, phi=phi, quality=3)
+    return Cluster(pt=link_pt(out_pt), eta=eta, phi=phi, quality=3)
 
 
 def full_jet(rng, center, seed_pt=500):
@@ -206,11 +170,11 @@ def check_overlap(records):
         f"crossing {event.bx}: jets of the candidates {home}")
 
     # The stimulus sits where it was placed
-    assert cone_dr2((25, 0), seeds[0]) == cone and cone_dr2((25, 0), seeds[1]) < cone
-    assert cone_dr2((20, 15), seeds[0]) == cone == cone_dr2((20, 15), seeds[1])
-    assert cone_dr2((40, 25), seeds[1]) == cone < cone_dr2((40, 25), seeds[0])
-    assert cone_dr2((-25, -1), seeds[0]) == cone + 1 and cone_dr2((65, 1), seeds[1]) == cone + 1
-    assert cone_dr2((-7, 24), seeds[0]) == cone
+    assert dr2((25, 0), seeds[0]) == cone and dr2((25, 0), seeds[1]) < cone
+    assert dr2((20, 15), seeds[0]) == cone == dr2((20, 15), seeds[1])
+    assert dr2((40, 25), seeds[1]) == cone < dr2((40, 25), seeds[0])
+    assert dr2((-25, -1), seeds[0]) == cone + 1 and dr2((65, 1), seeds[1]) == cone + 1
+    assert dr2((-7, 24), seeds[0]) == cone
     assert event.jet.unclustered == [slot_of(event, -25, -1)] and not event.jet.lost_seeds
 
 
@@ -276,7 +240,7 @@ def check_edges(records):
     ]
     for event, place, home, distance in expected:
         seeds = [(jet.eta, jet.phi) for jet in event.jet.jets]
-        nearest = min(cone_dr2(place, seed) for seed in seeds)
+        nearest = min(dr2(place, seed) for seed in seeds)
         assert nearest == distance, f"crossing {event.bx}: candidate at {place} lies {nearest} from the seeds"
         assert jet_of(event, slot_of(event, *place)) == home, (
             f"crossing {event.bx}: candidate at {place} in jet {jet_of(event, slot_of(event, *place))}, not {home}")
@@ -308,7 +272,7 @@ def check_lost_seed(records):
         f"crossing {event.bx}: unclustered {event.jet.unclustered}")
     late = slot_of(event, places[0][0] + 3, places[0][1] + 4)
     assert late > lost[0] and jet_of(event, late) == 0, "the candidate after the lost seed did not join jet 0"
-    assert min(cone_dr2(a, b) for a in places for b in places if a != b) > LOST_CONE
+    assert min(dr2(a, b) for a in places for b in places if a != b) > LOST_CONE
     frame = jet_frame(words)
     assert (frame["lost_seed"], frame["lost_seeds"], frame["unclustered"]) == (1, 2, 3), f"jet frame {frame}"
 
@@ -444,49 +408,13 @@ def settings_of(name):
     return {**PLAIN_STREAM, **DIRECTED[name][1]}
 
 
-def pair_records(events, model_events, jet_frames):
-    """Model event and jet frame of every event after the lock event."""
-    model = {event.bx: event for event in model_events}
-    records = []
-    for event in events[1:]:
-        assert event.bx in model, f"the model started no event with crossing {event.bx}"
-        assert event.bx in jet_frames, f"no jet frame with crossing {event.bx}"
-        records.append((model[event.bx], jet_frames[event.bx]))
-    return records
-
-
 def model_only(name):
     """A directed case on the model alone, with the model's jet frames in place of the lane."""
-    contents_of, _, check = DIRECTED[name]
-    apb, cycle = [], 10
-    for register, value in list(settings_of(name).items()) + [("COMMIT", 1)]:
-        apb.append((cycle, True, REG[register], value, 0xF))
-        cycle += 3
-    events = event_list(contents_of(), VERTEX_Z0)
-    phase0 = cycle + 40
-    result = Model().run(Trace(ready_cycle=0, beats=generator.stream(events, phase0), apb=apb,
-                               end_cycle=phase0 + st.PERIOD * len(events) + 500))
-    assert len(result.jet_frames) == len(result.events) >= len(events) - 1, f"{len(result.jet_frames)} jet frames"
-    for event in result.events:
-        problems = frame_problems(event.jet_words, event.config)
-        assert not problems, f"model jet frame of crossing {event.bx}: {problems}"
-    check(pair_records(events, result.events, {words[0] & 0xFFF: list(words) for words in result.jet_frames}))
-
-
+    lr.model_only(DIRECTED[name], settings_of(name), checks.JET,
+                  lambda words, event: frame_problems(words, event.config))
 
 
 # TOP-LEVEL RUNS
-
-async def write_settings(env, settings):
-    for register, value in settings.items():
-        await env.write(REG[register], value)
-
-
-async def commit_settings(env, settings):
-    await write_settings(env, settings)
-    await env.write(REG["COMMIT"], 1)
-    await wait_not_busy(env)
-
 
 def lane_problems(env):
     """The HT bit of every observed jet frame against the settings of its event."""
@@ -498,42 +426,12 @@ def lane_problems(env):
 
 
 async def conclude(env, lane_always_ready=True, min_frames=1):
-    """The environment's checks of the three lanes, then the HT bits. Every problem is logged before a failure."""
-    failure = None
-    try:
-        await env.finish(lane_always_ready=lane_always_ready, min_frames=min_frames)
-    except AssertionError as error:
-        failure = error
-    assert env.results, f"no model result: {failure}"
-    problems = lane_problems(env)
-    for problem in problems:
-        env.log.error("jet lane: %s", problem)
-    if failure is not None:
-        raise failure
-    assert not problems, f"{len(problems)} jet lane check(s) failed, first: {problems[0]}"
-    return counter_reads(env)
+    """The environment's checks of every lane, then the HT bits. Every problem is logged before a failure."""
+    return await lr.conclude(env, lane_problems, "jet lane", lane_always_ready, min_frames)
 
 
 async def run_directed(dut, name):
-    contents_of, _, check = DIRECTED[name]
-    contents = contents_of()
-    env = await start(dut, name, len(contents) + 2)
-    await commit_settings(env, settings_of(name))
-    events = event_list(contents, VERTEX_Z0)
-    env.plan(generator.stream(events, max(first_phase0(env), env.cycle + LEAD_IN)), exact=True)
-
-    failure = None
-    try:
-        await conclude(env, min_frames=len(contents))
-    except AssertionError as error:
-        failure = error
-    assert env.results, f"no model result: {failure}"
-    records = pair_records(events, env.results[-1].events, checks.frames_by_bx(env.segment, checks.JET))
-    for event, words in records:
-        assert words == event.jet_words, f"jet frame of crossing {event.bx} differs from the model"
-    check(records)
-    if failure is not None:
-        raise failure
+    await lr.run_directed(dut, name, DIRECTED[name], settings_of(name), checks.JET, conclude)
 
 
 for _name in DIRECTED:
@@ -542,91 +440,21 @@ for _name in DIRECTED:
 
 # BACKPRESSURE
 
-BACKPRESSURE_EVENTS = 36
-LONG_STALLS = [(3 * st.PERIOD + 5, 150), (14 * st.PERIOD + 20, 300)]
-
 # The first stall starts on a jet header, so the next decision sees exactly 20 words and the one after 21
 JET_STALLS = [(3 * st.PERIOD, 74), (14 * st.PERIOD + 20, 300)]
 
 
-def stalls_at(stalls):
-    return lambda cycle: any(begin <= cycle < begin + length for begin, length in stalls)
-
-
-def decided(result):
-    return [event for event in result.events if event.jet_decided]
-
-
 def jet_decisions(result, transfers):
-    """(written, words waiting) of every decided jet frame by the buffer rule, from the lane's transfer cycles."""
-    cycles = sorted(transfers)
-    decisions, written_words = [], 0
-    for event in decided(result):
-        decision = event.phase0 + JET_DECISION
-        waiting = written_words - sum(1 for cycle in cycles if cycle < decision)
-        written = waiting <= JET_BUFFER_LIMIT
-        written_words += JET_FRAME_WORDS if written else 0
-        decisions.append((written, waiting))
-    return decisions
-
-
-def header_cycles(env, lane):
-    return [cycle for cycle, _ in env.frames(lane)]
-
-
-def latency_problems(env, lane, latency, label):
-    """Every frame of the lane written, none held back, each header at phase 0 plus the latency."""
-    result = env.results[-1]
-    written = [event for event in result.events if lane.words(event) is not None]
-    problems = []
-    if lane.transfers(env.segment) and lane.stalls(env.segment):
-        problems.append(f"{label} held {lane.stalls(env.segment)} words back")
-    if any(lane.dropped(event) for event in result.events):
-        problems.append(f"{label} dropped frames")
-    starts = header_cycles(env, lane)
-    if len(starts) != len(written):
-        problems.append(f"{len(starts)} {label} frames for {len(written)} written")
-    problems += [f"{label} header at cycle {cycle} for phase 0 {event.phase0}"
-                 for cycle, event in zip(starts, written) if cycle != event.phase0 + latency]
-    return problems
+    return lr.buffer_decisions(result, transfers, checks.JET)
 
 
 def jet_flag_problems(env):
-    """A jet frame written after a jet drop carries the dropped flag, and no other one does."""
-    result = env.results[-1]
-    flags = [checks.jet_header_fields(words[0])["dropped"] for _, words in env.frames(checks.JET)]
-    expected, pending = [], False
-    for event in decided(result):
-        if event.jet_dropped:
-            pending = True
-            continue
-        expected.append(int(pending))
-        pending = False
-    if flags != expected:
-        return [f"jet dropped flags {flags}, the drops give {expected}"]
-    return []
+    return lr.flag_problems(env, checks.JET, checks.jet_header_fields)
 
 
 async def stall_run(dut, name, main=(), pup=(), jet=(), jet_pauses=()):
-    env = await start(dut, name, BACKPRESSURE_EVENTS)
-    phase0 = first_phase0(env)
-    source = generator.Generator("physics")
-    env.plan(generator.stream(source.physics_run(FIRST_BX, BACKPRESSURE_EVENTS), phase0), exact=True)
-
-    if main:
-        env.set_out_pause(stalls_at([(phase0 + LATENCY + begin, length) for begin, length in main]))
-    if pup:
-        env.set_pup_pause(stalls_at([(phase0 + LATENCY + begin, length) for begin, length in pup]))
-    if jet or jet_pauses:
-        stalled = stalls_at([(phase0 + JET_LATENCY + begin, length) for begin, length in jet])
-        short = {phase0 + JET_LATENCY + cycle for cycle in jet_pauses}
-        env.set_jet_pause(lambda cycle: stalled(cycle) or cycle in short)
-    values = await conclude(env, lane_always_ready=not main, min_frames=20)
-    return env, values
-
-
-def drops(result, lane):
-    return [event.phase0 for event in result.events if lane.dropped(event)]
+    stalls = {checks.OUT: main, checks.PUP: pup, checks.JET: jet}
+    return await lr.stall_run(dut, name, conclude, stalls, {checks.JET: jet_pauses})
 
 
 @cocotb.test()
@@ -652,7 +480,7 @@ async def jets_from_dropped_pup_frames(dut):
     if flagged:
         problems.append(f"jet headers flagged as dropped at cycles {flagged}")
     counts = (values["PUP_FRAMES_DROPPED"], values["JET_FRAMES_DROPPED"], values["JET_FRAMES"])
-    if counts != (len(lost), 0, len(decided(result))):
+    if counts != (len(lost), 0, len(decided(result, checks.JET))):
         problems.append(f"PUP_FRAMES_DROPPED, JET_FRAMES_DROPPED, JET_FRAMES read {counts}")
     assert not problems, f"{len(problems)} check(s) failed, first: {problems[0]}"
     dut._log.info("%d PUPPI frames dropped, %d of their jet frames carry jets", len(lost), len(with_jets))
@@ -665,7 +493,7 @@ async def jet_lane_stalls_drop_frames(dut):
     env, values = await stall_run(dut, "jet_lane_stalls_drop_frames", jet=JET_STALLS)
     result = env.results[-1]
     decisions = jet_decisions(result, [cycle for cycle, _, _ in env.segment.jet])
-    model = [not event.jet_dropped for event in decided(result)]
+    model = [not event.jet_dropped for event in decided(result, checks.JET)]
     assert [written for written, _ in decisions] == model, "the model's jet drops differ from the buffer rule"
     jet_drops = drops(result, checks.JET)
     assert len(jet_drops) >= 2, f"the jet lane drops {len(jet_drops)} frames"
@@ -718,7 +546,7 @@ async def all_lanes_stall(dut):
     sets = [set(phase0s) for phase0s in lanes.values()]
     assert len({frozenset(item) for item in sets}) == 3, f"two lanes dropped the same events: {lanes}"
     decisions = jet_decisions(result, [cycle for cycle, _, _ in env.segment.jet])
-    assert [written for written, _ in decisions] == [not event.jet_dropped for event in decided(result)]
+    assert [written for written, _ in decisions] == [not event.jet_dropped for event in decided(result, checks.JET)]
 
     problems = jet_flag_problems(env)
     counts = (values["FRAMES_DROPPED"], values["PUP_FRAMES_DROPPED"], values["JET_FRAMES_DROPPED"])
@@ -748,19 +576,6 @@ def field_matters(events, field, old_value):
         if outcome_key(run_jets(event.pup_emitted_words, event.pup_emitted, config)) != outcome_key(event.jet):
             changed.append(event.phase0)
     return changed
-
-
-def token_problems(events, commit_cycle, values, until=None):
-    """The token event and every later one up to until run with values, the event before does not."""
-    token = next((index for index, event in enumerate(events) if event.phase0 >= commit_cycle), None)
-    if not token:
-        return [f"no event on both sides of the COMMIT at cycle {commit_cycle}"], []
-    after = [event for event in events[token:] if until is None or event.phase0 < until]
-    problems = [f"event at phase 0 {event.phase0} runs with {[event.config[key] for key in values]}"
-                for event in after if any(event.config[key] != value for key, value in values.items())]
-    if all(events[token - 1].config[key] == value for key, value in values.items()):
-        problems.append(f"event at phase 0 {events[token - 1].phase0}, before the token, runs with {values}")
-    return problems, after
 
 
 @cocotb.test()
@@ -793,9 +608,7 @@ async def jet_settings_commit_mid_run(dut):
     await wait_not_busy(env)
     await conclude(env, min_frames=30)
 
-    writes = [(access[0], access[2], access[6]) for access in env.segment.apb if access[1]]
-    commits = [cycle for cycle, address, refused in writes if address == REG["COMMIT"] and not refused]
-    refused = [address for _, address, error in writes if error]
+    commits, refused, writes = lr.refused_and_commits(env)
     late = [refused for cycle, address, refused in writes if cycle == second + LATENCY - 1]
     assert len(commits) == 3 and commits[1:] == [second, third], f"COMMIT accepted at cycles {commits}"
     assert refused == [REG["JET_CONE"], REG["JET_SEED"]], f"refused writes {[hex(item) for item in refused]}"
@@ -804,10 +617,10 @@ async def jet_settings_commit_mid_run(dut):
     events = env.results[-1].events
     first_values = {"seed_threshold": 40, "cone_dr2": 2500, "ht_threshold": 200, "ht_eta": 120}
     second_values = {"seed_threshold": 12, "cone_dr2": 12000, "ht_threshold": 60, "ht_eta": 550}
-    problems, first_events = token_problems(events, commits[0], first_values, until=second)
-    more, second_events = token_problems(events, second, second_values, until=third)
+    problems, first_events, _ = token_problems(events, commits[0], first_values, until=second)
+    more, second_events, _ = token_problems(events, second, second_values, until=third)
     problems += more
-    more, _ = token_problems(events, third, {**second_values, "seed_threshold": LATE_SEED})
+    more, _, _ = token_problems(events, third, {**second_values, "seed_threshold": LATE_SEED})
     problems += more
     token = next(event for event in events if event.phase0 >= second)
     if token.phase0 != second:
@@ -838,30 +651,7 @@ async def jet_settings_commit_mid_run(dut):
 
 RESET_EVENTS = 14
 RESET_AT_EVENT = 9
-RESET_CYCLES = 9
 AFTER_RESET_CONE = 3000
-
-
-class ResetWatch:
-    """jet_tvalid_o sampled on every clock edge while rst_ni is low."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.samples = 0
-        self.high = 0
-
-    def start(self):
-        for edge in (RisingEdge, FallingEdge):
-            cocotb.start_soon(self._watch(edge))
-        return self
-
-    async def _watch(self, edge):
-        while True:
-            await edge(self.dut.clk_i)
-            await ReadOnly()
-            if not int(self.dut.rst_ni.value):
-                self.samples += 1
-                self.high += int(self.dut.jet_tvalid_o.value)
 
 
 @cocotb.test()
@@ -869,8 +659,8 @@ async def jet_reset_mid_traffic(dut):
     """Reset while a jet word waits on the stalled jet lane and events are in flight, then a JET_CONE write and a
     link header in the first cycle after reset, committed, and traffic again, bit-exact on every lane."""
     name = "jet_reset_mid_traffic"
-    env = TopEnv(dut, name, max_cycles=cycles_for(2 * RESET_EVENTS + 4))
-    watch = ResetWatch(dut).start()
+    env, watch = lr.reset_env(dut, name, RESET_EVENTS, checks.JET)
+    watch.start()
     await env.start()
     rng = rng_for(name)
     source = generator.Generator("physics")
@@ -879,37 +669,13 @@ async def jet_reset_mid_traffic(dut):
 
     moment = phase0 + RESET_AT_EVENT * st.PERIOD + 21
     env.set_jet_pause(stalls_at([(moment - 30, 80)]))
-    await env.wait_cycle(moment)
-    held = bool(int(dut.jet_tvalid_o.value)) and not int(dut.jet_tready_i.value)
-    reset = cocotb.start_soon(env.reset(cycles=RESET_CYCLES))
-    await env.wait_cycle(env.cycle + 3)
-    assert env.in_reset
-    ready = env.next_ready_cycle
-
-    accesses = [(ready, True, REG["JET_CONE"], jet_cone(AFTER_RESET_CONE)), (ready + 2, False, REG["JET_CONE"], 0),
-                (ready + 4, False, COUNTERS["JET_FRAMES"], 0), (ready + 6, True, REG["COMMIT"], 1)]
-    for cycle, write, address, data in accesses:
-        cocotb.start_soon(env.access_at(cycle, write, address, data))
-    early = st.random_event(rng, 1000, st.Region(), occupancy=(3, 0, 0, 1), lags=[0, 0, 0, 0])
-    beats = st.schedule([early], ready)
-    env.plan([beats[st.TRK], [], [], beats[st.MU]], exact=True)
-    await reset
+    held, ready = await lr.reset_in_traffic(env, rng, checks.JET, moment, "JET_CONE", jet_cone(AFTER_RESET_CONE),
+                                            "JET_FRAMES")
 
     env.plan(generator.stream(source.physics_run(FIRST_BX, RESET_EVENTS), first_phase0(env)), exact=True)
     await conclude(env, min_frames=10)
 
-    reads = {access[0]: access[5] for access in env.segment.apb if not access[1]}
-    problems = []
-    if not held:
-        problems.append("no jet word waited on the stalled lane when reset came")
-    if watch.high or watch.samples < 2 * RESET_CYCLES:
-        problems.append(f"jet_tvalid_o high in {watch.high} of {watch.samples} samples in reset")
-    if len(env.segments) != 2 or not env.segments[0].jet:
-        problems.append("no jet transfer before the reset")
-    if env.segment.beats[st.TRK][0][0] != ready:
-        problems.append("the track header did not transfer in the first cycle after reset")
-    if [reads.get(ready + 2), reads.get(ready + 4)] != [AFTER_RESET_CONE, 0]:
-        problems.append(f"JET_CONE and JET_FRAMES read {[reads.get(ready + 2), reads.get(ready + 4)]}")
+    problems = lr.reset_problems(env, watch, checks.JET, held, ready, "JET_CONE", AFTER_RESET_CONE)
     if any(event.config["cone_dr2"] != AFTER_RESET_CONE for event in env.results[-1].events):
         problems.append("the model does not run every event after the reset with the written cone")
     assert not problems, f"{len(problems)} check(s) failed, first: {problems[0]}"
@@ -919,16 +685,8 @@ async def jet_reset_mid_traffic(dut):
 async def jet_random_initial_state(dut):
     """Every flop and memory starts from a random value, the jet settings and counters are read back and physics
     traffic follows, bit-exact on every lane."""
-    name = "jet_random_initial_state"
-    env = await start(dut, name, 20)
-    for step, address in enumerate((REG["JET_SEED"], REG["JET_CONE"], REG["JET_HT"], COUNTERS["JET_FRAMES"],
-                                    COUNTERS["JET_LOST_SEEDS"])):
-        cocotb.start_soon(env.access_at(env.ready_cycle + 4 + 2 * step, False, address))
-    source = generator.Generator("physics")
-    events = source.physics_run(FIRST_BX, 20)
-    env.plan(generator.stream(events, first_phase0(env), generator.random_lags(rng_for(name), len(events))),
-             exact=True)
-    await conclude(env, min_frames=15)
+    addresses = (REG["JET_SEED"], REG["JET_CONE"], REG["JET_HT"], COUNTERS["JET_FRAMES"], COUNTERS["JET_LOST_SEEDS"])
+    await lr.random_initial_state(dut, "jet_random_initial_state", addresses, conclude)
 
 
 # FULL OCCUPANCY
@@ -973,13 +731,16 @@ async def jet_full_occupancy_1000(dut):
     every slot of every link filled, every candidate class on the main lane, one frame per lane every 48 cycles, the
     main and PUPPI headers at phase 0 plus 256, the jet header at phase 0 plus 364 and the tau header at phase 0 plus
     381 for every event, the textbook loops of the jets and the taus on every event, every decay mode on the tau lane
-    and the MHT accuracy over all of them."""
+    and the MHT accuracy over all of them. A swap once the lanes are quiet freezes every event, and the frozen bank
+    read back at the end matches the model and the EVENTS counter."""
     name = "jet_full_occupancy_1000"
     env = await start(dut, name, OCCUPANCY_EVENTS + 1)
     await commit_settings(env, LOW_PUP_SETTINGS)
     events, lags = occupancy_events(OCCUPANCY_EVENTS + 1)
     env.plan(generator.stream(events, max(first_phase0(env), env.cycle + LEAD_IN), lags), exact=True)
-    await conclude(env, min_frames=OCCUPANCY_EVENTS)
+    await env.drain()
+    await env.swap()
+    values = await conclude(env, min_frames=OCCUPANCY_EVENTS)
 
     from gpf_model.textbook import check_jets_against_textbook
 
@@ -1003,8 +764,8 @@ async def jet_full_occupancy_1000(dut):
         gaps = {later - earlier for earlier, later in zip(starts, starts[1:])}
         if len(starts) < OCCUPANCY_EVENTS or gaps != {st.PERIOD}:
             problems.append(f"{len(starts)} {lane.label}s, headers {sorted(gaps)} cycles apart")
-    if len(decided(result)) != len(result.events):
-        problems.append(f"{len(result.events) - len(decided(result))} jet decisions fall after the run")
+    if len(decided(result, checks.JET)) != len(result.events):
+        problems.append(f"{len(result.events) - len(decided(result, checks.JET))} jet decisions fall after the run")
     undecided = sum(1 for event in result.events if not event.tau_decided)
     if undecided:
         problems.append(f"{undecided} tau decisions fall after the run")
@@ -1021,6 +782,19 @@ async def jet_full_occupancy_1000(dut):
         problems.append(f"decay modes never on the tau lane: {unseen}")
     for event in result.events:
         problems += [f"phase 0 {event.phase0}: {problem}" for problem in check_jets_against_textbook(event)]
+
+    # HISTOGRAMS
+    # A full event fills every class store, so only the events started on misses after the traffic lie below the
+    # capacity bin of a class
+    readout = env.closing_readout
+    problems += checks.every_event_frozen(readout, values["EVENTS"], OCCUPANCY_EVENTS)
+    if readout is not None:
+        for histogram, capacity in enumerate(CAPACITY):
+            edge = capacity >> ((HIST_RESET_WIDTHS >> 2 * histogram) & 0x3)
+            below = sum(readout.bins[histogram][:edge])
+            if below != readout.events - OCCUPANCY_EVENTS:
+                problems.append(f"histogram {histogram} holds {below} of {readout.events} events below bin {edge}, "
+                                f"{readout.events - OCCUPANCY_EVENTS} started on misses")
     assert not problems, f"{len(problems)} check(s) failed, first: {problems[0]}"
 
     report = mht_accuracy([words for _, words in env.frames(checks.JET)])

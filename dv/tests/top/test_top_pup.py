@@ -9,6 +9,7 @@ from gpf_model.packer import output_fields
 from gpf_model.regs import RESET_CONFIG
 
 from . import checks
+from . import lane_runs as lr
 from . import stimulus as st
 from .env import TopEnv
 from .helpers import counter_reads, table_test
@@ -173,27 +174,17 @@ def counter_problems(env):
     return problems
 
 
-async def conclude(env, lane_always_ready=True, min_frames=1):
-    """The environment's checks of both lanes against the model, then the PUPPI stream rules and the counters.
-
-    Every problem is logged before the first failure is raised.
-    """
-    failure = None
-    try:
-        await env.finish(lane_always_ready=lane_always_ready, min_frames=min_frames)
-    except AssertionError as error:
-        failure = error
-    assert env.results, f"no model result: {failure}"
+def pup_problems(env):
+    """The PUPPI stream rules in every segment, then the counters."""
     problems = []
     for index in range(len(env.segments)):
         problems += stream_problems(env, index)
-    problems += counter_problems(env)
-    for problem in problems:
-        env.log.error("PUPPI stream: %s", problem)
-    if failure is not None:
-        raise failure
-    assert not problems, f"{len(problems)} PUPPI stream check(s) failed, first: {problems[0]}"
-    return counter_reads(env)
+    return problems + counter_problems(env)
+
+
+async def conclude(env, lane_always_ready=True, min_frames=1):
+    """The environment's checks of both lanes against the model, then the PUPPI stream rules and the counters."""
+    return await lr.conclude(env, pup_problems, "PUPPI stream", lane_always_ready, min_frames)
 
 
 async def write_settings(env, settings):
@@ -426,37 +417,11 @@ DIRECTED = {
 }
 
 
-def pair_up(events, model_events, main_frames, pup_frames_by_bx):
-    """Model event, main frame and PUPPI frame of every event after the lock event."""
-    model = {event.bx: event for event in model_events}
-    records = []
-    for event in events[1:]:
-        assert event.bx in model, f"the model started no event with crossing {event.bx}"
-        assert event.bx in main_frames, f"no main frame with crossing {event.bx}"
-        assert event.bx in pup_frames_by_bx, f"no PUPPI frame with crossing {event.bx}"
-        records.append((model[event.bx], main_frames[event.bx], pup_frames_by_bx[event.bx]))
-    return records
-
-
 async def run_directed(dut, name):
     contents_of, settings, check = DIRECTED[name]
     contents = contents_of()
-    env = await start(dut, name, len(contents) + 2)
-    await commit(env, settings)
-    await wait_not_busy(env)
-    events = event_list(contents, VERTEX_Z0)
-    env.plan(generator.stream(events, max(first_phase0(env), env.cycle + LEAD_IN)), exact=True)
-
-    failure = None
-    try:
-        await conclude(env, min_frames=len(contents))
-    except AssertionError as error:
-        failure = error
-    assert env.results, f"no model result: {failure}"
-    check(pair_up(events, env.results[-1].events, checks.frames_by_bx(env.segment),
-                  checks.frames_by_bx(env.segment, checks.PUP)), contents)
-    if failure is not None:
-        raise failure
+    case = (lambda: contents, settings, lambda records: check(records, contents))
+    env = await lr.run_directed(dut, name, case, settings, checks.CANDIDATE_LANES, conclude)
     if name == "pup_suppression_differs":
         check_p1_counters(counter_reads(env))
 
@@ -475,9 +440,8 @@ def model_only(name):
                                end_cycle=phase0 + 48 * len(events) + 400))
     for event, (written, flag) in zip(result.events, pup_decisions(result.events, None)):
         assert written and event.pup_words == pup_frame(event, flag), f"model PUPPI frame of crossing {event.bx}"
-    main_frames = {words[0] & 0xFFF: list(words) for words in result.frames}
-    pup_by_bx = {words[0] & 0xFFF: list(words) for words in result.pup_frames}
-    check(pair_up(events, result.events, main_frames, pup_by_bx), contents)
+    frames = [{words[0] & 0xFFF: list(words) for words in lane.model_frames(result)} for lane in checks.CANDIDATE_LANES]
+    check(lr.pair_lanes(events, result.events, frames, checks.CANDIDATE_LANES), contents)
 
 
 for _name in DIRECTED:

@@ -1,43 +1,32 @@
 import cocotb
 import numpy as np
 import pytest
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
-from gpf_model import Model, Trace, generator
+from gpf_model import Model, generator
 from gpf_model.formats import Cluster, Muon, Track
 from gpf_model.tau_textbook import check_taus_against_textbook, settings_of, textbook_taus
 
 from . import checks
+from . import lane_runs as lr
 from . import stimulus as st
-from .env import TopEnv
-from .helpers import counter_reads, table_test
+from .helpers import table_test
+from .lane_runs import (LONG_STALLS, PLAIN_STREAM, VERTEX_Z0, commit_settings, decided, dr2, drops,
+                        latency_problems, link_pt, signed, stalls_at, token_problems, wrap, write_settings)
 from .registers import COUNTERS, REG, region_center, tau_cone, tau_iso, tau_seed
-from .traffic import (FIRST_BX, LEAD_IN, cycles_for, event_list, first_phase0, rng_for, run_module, start,
-                      wait_not_busy)
+from .traffic import LEAD_IN, event_list, first_phase0, rng_for, run_module, start, wait_not_busy
 
 LATENCY = 256
 JET_LATENCY = 364
 TAU_LATENCY = 381
-TAU_DECISION = 378
-TAU_FRAME_WORDS = 10
 TAU_BUFFER_LIMIT = 10
 TAU_SLOTS = 8
 PUP_SLOTS = 46
 PASS_TWO = (255 + 49, 255 + 49 + PUP_SLOTS - 1)  # phases of pass 2
 TAU_PT_MAX = 0xFFFF
 TAU_ISO_MAX = 8191
-VERTEX_Z0 = 40
 PILEUP_Z0 = VERTEX_Z0 + 400
 TAU_FIELDS = ("tau_seed_threshold", "signal_dr2", "iso_dr2", "rel_iso")
 
 NEUTRAL, PHOTON, H_MINUS, H_PLUS, E_MINUS, E_PLUS, MU_MINUS, MU_PLUS = range(8)
-
-# Every PV track and every core cluster with a PV lane in its cone enters the PUPPI stream at its own pt.
-# Nothing links, no resolution cut applies and every such neutral weighs 256.
-PLAIN_STREAM = {"HAD_DR2": 0, "EM_DR2": 0, "MU_DR2": 0, "RES_K": 0, "PUPPI_R2": 1 | 0xFFFF << 16,
-                "PUP_THR_HADRON": 1, "PUP_THR_ELECTRON": 1, "PUP_THR_MUON": 1, "PUP_THR_NEUTRAL": 1,
-                "PUP_THR_PHOTON": 1}
-PLAIN_STREAM.update({f"PUPPI_MEDIAN{band}": 0x8000 for band in range(4)})
-PLAIN_STREAM.update({f"PUPPI_RMS{band}": 0 for band in range(4)})
 
 # A muon or an EM cluster links only to a track at its own place, so leptons can be built on purpose
 LEPTON_LINKS = {"EM_DR2": 2, "MU_DR2": 2}
@@ -46,11 +35,6 @@ LEPTON_LINKS = {"EM_DR2": 2, "MU_DR2": 2}
 # OBJECTS
 # Positions are global and the region is centred at the origin unless a case says otherwise, so a candidate word
 # carries the eta and phi of its object. Each helper gives (link list, object) pairs.
-
-def link_pt(out_pt):
-    """Link pt that gives the output pt, 0.25 GeV units."""
-    return 0xFFFF if out_pt >= 16383 else 2 * out_pt
-
 
 def track(eta, phi, out_pt, charge, z0=VERTEX_Z0):
     return Track(pt=link_pt(out_pt), eta=eta, phi=phi, z0=z0, d0=0, quality=5, charge=charge)
@@ -99,11 +83,6 @@ def content(*groups):
 
 # SLOTS AND TAUS
 
-def signed(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
 def candidate(word):
     """(pt, eta, phi, id) of a PUPPI candidate word."""
     return word & 0x3FFF, signed(word >> 14, 12), signed(word >> 26, 11), (word >> 37) & 7
@@ -127,21 +106,6 @@ def tau_at(event, eta, phi):
 def owner(event, slot):
     """Number of the tau whose signal holds the slot, or None."""
     return next((number for number, tau in enumerate(event.tau.taus) if slot in tau.members), None)
-
-
-def clamp(value):
-    return max(-256, min(256, value))
-
-
-def wrap(phi):
-    return phi - 1440 if phi >= 720 else phi + 1440 if phi < -720 else phi
-
-
-def dr2(first, second):
-    """dR squared of two (eta, phi) places as the specification computes it for the tau stage."""
-    deta = clamp(first[0] - second[0])
-    dphi = clamp(wrap(first[1] - second[1]))
-    return deta * deta + dphi * dphi
 
 
 def summary(tau):
@@ -480,90 +444,29 @@ def textbook_problems(events):
     return problems
 
 
-def pair_records(events, model_events, tau_frames):
-    """Model event and tau frame of every event after the lock event."""
-    model = {event.bx: event for event in model_events}
-    records = []
-    for event in events[1:]:
-        assert event.bx in model, f"the model started no event with crossing {event.bx}"
-        assert event.bx in tau_frames, f"no tau frame with crossing {event.bx}"
-        records.append((model[event.bx], tau_frames[event.bx]))
-    return records
-
-
 def model_only(name):
     """A directed case on the model alone, with the model's tau frames in place of the lane."""
-    contents_of, _, check = DIRECTED[name]
-    apb, cycle = [], 10
-    for register, value in list(settings_of_case(name).items()) + [("COMMIT", 1)]:
-        apb.append((cycle, True, REG[register], value, 0xF))
-        cycle += 3
-    events = event_list(contents_of(), VERTEX_Z0)
-    phase0 = cycle + 40
-    result = Model().run(Trace(ready_cycle=0, beats=generator.stream(events, phase0), apb=apb,
-                               end_cycle=phase0 + st.PERIOD * len(events) + 500))
-    assert len(result.tau_frames) == len(result.events) >= len(events) - 1, f"{len(result.tau_frames)} tau frames"
-    problems = textbook_problems(result.events)
-    assert not problems, f"{len(problems)} textbook problem(s), first: {problems[0]}"
-    for event in result.events:
-        problems = checks.tau_frame_problems(event.tau_words)
-        assert not problems, f"model tau frame of crossing {event.bx}: {problems}"
-    check(pair_records(events, result.events, {words[0] & 0xFFF: list(words) for words in result.tau_frames}))
+    lr.model_only(DIRECTED[name], settings_of_case(name), checks.TAU,
+                  lambda words, event: checks.tau_frame_problems(words), textbook_problems)
 
 
 # TOP-LEVEL RUNS
 
-async def write_settings(env, settings):
-    for register, value in settings.items():
-        await env.write(REG[register], value)
-
-
-async def commit_settings(env, settings):
-    await write_settings(env, settings)
-    await env.write(REG["COMMIT"], 1)
-    await wait_not_busy(env)
+def lane_problems(env):
+    return [problem for result in env.results for problem in textbook_problems(result.events)]
 
 
 async def conclude(env, lane_always_ready=True, min_frames=1):
-    """The environment's checks of the four lanes, then the textbook loop on every model event. Every problem is
-    logged before a failure."""
-    failure = None
-    try:
-        await env.finish(lane_always_ready=lane_always_ready, min_frames=min_frames)
-    except AssertionError as error:
-        failure = error
-    assert env.results, f"no model result: {failure}"
-    problems = [problem for result in env.results for problem in textbook_problems(result.events)]
-    for problem in problems:
-        env.log.error("tau textbook: %s", problem)
-    if failure is not None:
-        raise failure
-    assert not problems, f"{len(problems)} textbook check(s) failed, first: {problems[0]}"
+    """The environment's checks of every lane, then the textbook loop on every model event. Every problem is logged
+    before a failure."""
+    values = await lr.conclude(env, lane_problems, "tau textbook", lane_always_ready, min_frames)
     events = [event for result in env.results for event in result.events]
     env.log.info("MEASURE tau textbook events=%d taus=%d", len(events), sum(len(event.tau.taus) for event in events))
-    return counter_reads(env)
+    return values
 
 
 async def run_directed(dut, name):
-    contents_of, _, check = DIRECTED[name]
-    contents = contents_of()
-    env = await start(dut, name, len(contents) + 2)
-    await commit_settings(env, settings_of_case(name))
-    events = event_list(contents, VERTEX_Z0)
-    env.plan(generator.stream(events, max(first_phase0(env), env.cycle + LEAD_IN)), exact=True)
-
-    failure = None
-    try:
-        await conclude(env, min_frames=len(contents))
-    except AssertionError as error:
-        failure = error
-    assert env.results, f"no model result: {failure}"
-    records = pair_records(events, env.results[-1].events, checks.frames_by_bx(env.segment, checks.TAU))
-    for event, words in records:
-        assert words == event.tau_words, f"tau frame of crossing {event.bx} differs from the model"
-    check(records)
-    if failure is not None:
-        raise failure
+    await lr.run_directed(dut, name, DIRECTED[name], settings_of_case(name), checks.TAU, conclude)
 
 
 for _name in DIRECTED:
@@ -668,19 +571,6 @@ def field_matters(events, field, old_value):
             != own_key(event)]
 
 
-def token_problems(events, commit_cycle, values, until=None):
-    """The token event and every later one up to until run with values, the event before does not."""
-    token = next((index for index, event in enumerate(events) if event.phase0 >= commit_cycle), None)
-    if not token:
-        return [f"no event on both sides of the COMMIT at cycle {commit_cycle}"], [], None
-    after = [event for event in events[token:] if until is None or event.phase0 < until]
-    problems = [f"event at phase 0 {event.phase0} runs with {[event.config[key] for key in values]}"
-                for event in after if any(event.config[key] != value for key, value in values.items())]
-    if all(events[token - 1].config[key] == value for key, value in values.items()):
-        problems.append(f"event at phase 0 {events[token - 1].phase0}, before the token, runs with {values}")
-    return problems, after, token
-
-
 def passes_problems(events, token):
     """The token event and the one before it, whose pass 2 runs beside the token's pass 1, must each give other
     taus under the other's settings, or the run would not show a mix-up of the two."""
@@ -730,9 +620,7 @@ async def tau_settings_commit_mid_run(dut):
     await wait_not_busy(env)
     await conclude(env, min_frames=COMMIT_EVENTS - 4)
 
-    writes = [(access[0], access[2], access[6]) for access in env.segment.apb if access[1]]
-    commits = [cycle for cycle, address, refused in writes if address == REG["COMMIT"] and not refused]
-    refused = [address for _, address, error in writes if error]
+    commits, refused, writes = lr.refused_and_commits(env)
     late = [refused for cycle, address, refused in writes if cycle == second + LATENCY - 1]
     assert len(commits) == 4 and commits[2:] == [second, third], f"COMMIT accepted at cycles {commits}"
     assert refused == [REG["TAU_CONE"], REG["TAU_ISO"]], f"refused writes {[hex(item) for item in refused]}"
@@ -776,86 +664,21 @@ async def tau_settings_commit_mid_run(dut):
 
 # BACKPRESSURE
 
-BACKPRESSURE_EVENTS = 36
-LONG_STALLS = [(3 * st.PERIOD + 5, 150), (14 * st.PERIOD + 20, 300)]
-
 # The first stall starts on a tau header, so the next decision sees exactly 10 words and the one after 11
 TAU_STALLS = [(3 * st.PERIOD, 84), (14 * st.PERIOD + 20, 300)]
 
 
-def stalls_at(stalls):
-    return lambda cycle: any(begin <= cycle < begin + length for begin, length in stalls)
-
-
-def decided(result):
-    return [event for event in result.events if event.tau_decided]
-
-
 def tau_decisions(result, transfers):
-    """(written, words waiting) of every decided tau frame by the buffer rule, from the lane's transfer cycles."""
-    cycles = sorted(transfers)
-    decisions, written_words = [], 0
-    for event in decided(result):
-        decision = event.phase0 + TAU_DECISION
-        waiting = written_words - sum(1 for cycle in cycles if cycle < decision)
-        written = waiting <= TAU_BUFFER_LIMIT
-        written_words += TAU_FRAME_WORDS if written else 0
-        decisions.append((written, waiting))
-    return decisions
-
-
-def latency_problems(env, lane, latency, label):
-    """Every frame of the lane written, none held back, each header at phase 0 plus the latency."""
-    result = env.results[-1]
-    written = [event for event in result.events if lane.words(event) is not None]
-    problems = []
-    if lane.transfers(env.segment) and lane.stalls(env.segment):
-        problems.append(f"{label} held {lane.stalls(env.segment)} words back")
-    if any(lane.dropped(event) for event in result.events):
-        problems.append(f"{label} dropped frames")
-    starts = [cycle for cycle, _ in env.frames(lane)]
-    if len(starts) != len(written):
-        problems.append(f"{len(starts)} {label} frames for {len(written)} written")
-    problems += [f"{label} header at cycle {cycle} for phase 0 {event.phase0}"
-                 for cycle, event in zip(starts, written) if cycle != event.phase0 + latency]
-    return problems
+    return lr.buffer_decisions(result, transfers, checks.TAU)
 
 
 def tau_flag_problems(env):
-    """A tau frame written after a tau drop carries the dropped flag, and no other one does."""
-    flags = [checks.tau_header_fields(words[0])["dropped"] for _, words in env.frames(checks.TAU)]
-    expected, pending = [], False
-    for event in decided(env.results[-1]):
-        if event.tau_dropped:
-            pending = True
-            continue
-        expected.append(int(pending))
-        pending = False
-    return [] if flags == expected else [f"tau dropped flags {flags}, the drops give {expected}"]
-
-
-def drops(result, lane):
-    return [event.phase0 for event in result.events if lane.dropped(event)]
+    return lr.flag_problems(env, checks.TAU, checks.tau_header_fields)
 
 
 async def stall_run(dut, name, main=(), pup=(), jet=(), tau=(), tau_pauses=()):
-    env = await start(dut, name, BACKPRESSURE_EVENTS)
-    phase0 = first_phase0(env)
-    source = generator.Generator("physics")
-    env.plan(generator.stream(source.physics_run(FIRST_BX, BACKPRESSURE_EVENTS), phase0), exact=True)
-
-    if main:
-        env.set_out_pause(stalls_at([(phase0 + LATENCY + begin, length) for begin, length in main]))
-    if pup:
-        env.set_pup_pause(stalls_at([(phase0 + LATENCY + begin, length) for begin, length in pup]))
-    if jet:
-        env.set_jet_pause(stalls_at([(phase0 + JET_LATENCY + begin, length) for begin, length in jet]))
-    if tau or tau_pauses:
-        stalled = stalls_at([(phase0 + TAU_LATENCY + begin, length) for begin, length in tau])
-        short = {phase0 + TAU_LATENCY + cycle for cycle in tau_pauses}
-        env.set_tau_pause(lambda cycle: stalled(cycle) or cycle in short)
-    values = await conclude(env, lane_always_ready=not main, min_frames=20)
-    return env, values
+    stalls = {checks.OUT: main, checks.PUP: pup, checks.JET: jet, checks.TAU: tau}
+    return await lr.stall_run(dut, name, conclude, stalls, {checks.TAU: tau_pauses})
 
 
 @cocotb.test()
@@ -882,7 +705,7 @@ async def taus_from_dropped_pup_frames(dut):
     if flagged:
         problems.append(f"tau headers flagged as dropped at cycles {flagged}")
     counts = (values["PUP_FRAMES_DROPPED"], values["TAU_FRAMES_DROPPED"], values["TAU_FRAMES"])
-    if counts != (len(lost), 0, len(decided(result))):
+    if counts != (len(lost), 0, len(decided(result, checks.TAU))):
         problems.append(f"PUP_FRAMES_DROPPED, TAU_FRAMES_DROPPED, TAU_FRAMES read {counts}")
     assert not problems, f"{len(problems)} check(s) failed, first: {problems[0]}"
     dut._log.info("%d PUPPI frames dropped, %d of their tau frames carry taus", len(lost), len(with_taus))
@@ -895,7 +718,7 @@ async def tau_lane_stalls_drop_frames(dut):
     env, values = await stall_run(dut, "tau_lane_stalls_drop_frames", tau=TAU_STALLS)
     result = env.results[-1]
     decisions = tau_decisions(result, [cycle for cycle, _, _ in env.segment.tau])
-    model = [not event.tau_dropped for event in decided(result)]
+    model = [not event.tau_dropped for event in decided(result, checks.TAU)]
     assert [written for written, _ in decisions] == model, "the model's tau drops differ from the buffer rule"
     tau_drops = drops(result, checks.TAU)
     assert len(tau_drops) >= 2, f"the tau lane drops {len(tau_drops)} frames"
@@ -930,7 +753,7 @@ async def all_four_lanes_stall(dut):
     sets = {frozenset(phase0s) for phase0s in lanes.values()}
     assert len(sets) == 4, f"two lanes dropped the same events: {lanes}"
     decisions = tau_decisions(result, [cycle for cycle, _, _ in env.segment.tau])
-    assert [written for written, _ in decisions] == [not event.tau_dropped for event in decided(result)]
+    assert [written for written, _ in decisions] == [not event.tau_dropped for event in decided(result, checks.TAU)]
 
     problems = tau_flag_problems(env)
     counts = (values["FRAMES_DROPPED"], values["PUP_FRAMES_DROPPED"], values["JET_FRAMES_DROPPED"],
@@ -945,30 +768,7 @@ async def all_four_lanes_stall(dut):
 RESET_EVENTS = 14
 RESET_AT_EVENT = 9
 RESET_PHASE = 320  # inside pass 2 of the event, and pass 1 of the next
-RESET_CYCLES = 9
 AFTER_RESET_CONE = tau_cone(900, 5000)
-
-
-class ResetWatch:
-    """tau_tvalid_o sampled on every clock edge while rst_ni is low."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.samples = 0
-        self.high = 0
-
-    def start(self):
-        for edge in (RisingEdge, FallingEdge):
-            cocotb.start_soon(self._watch(edge))
-        return self
-
-    async def _watch(self, edge):
-        while True:
-            await edge(self.dut.clk_i)
-            await ReadOnly()
-            if not int(self.dut.rst_ni.value):
-                self.samples += 1
-                self.high += int(self.dut.tau_tvalid_o.value)
 
 
 @cocotb.test()
@@ -977,8 +777,8 @@ async def tau_reset_mid_traffic(dut):
     link header in the first cycle after reset, committed, and tau traffic again, bit-exact on every lane."""
     name = "tau_reset_mid_traffic"
     rng = rng_for(name)
-    env = TopEnv(dut, name, max_cycles=cycles_for(2 * RESET_EVENTS + 4))
-    watch = ResetWatch(dut).start()
+    env, watch = lr.reset_env(dut, name, RESET_EVENTS, checks.TAU)
+    watch.start()
     await env.start()
     await commit_settings(env, PLAIN_STREAM)
     phase0 = max(first_phase0(env), env.cycle + LEAD_IN)
@@ -987,45 +787,21 @@ async def tau_reset_mid_traffic(dut):
 
     moment = phase0 + RESET_AT_EVENT * st.PERIOD + RESET_PHASE
     env.set_tau_pause(stalls_at([(moment - 40, 80)]))
-    await env.wait_cycle(moment)
-    held = bool(int(dut.tau_tvalid_o.value)) and not int(dut.tau_tready_i.value)
-    reset = cocotb.start_soon(env.reset(cycles=RESET_CYCLES))
-    await env.wait_cycle(env.cycle + 3)
-    assert env.in_reset
+    held, ready = await lr.reset_in_traffic(env, rng, checks.TAU, moment, "TAU_CONE", AFTER_RESET_CONE,
+                                            "TAU_FRAMES")
     reset_cycle = env.segments[0].end_cycle
-    ready = env.next_ready_cycle
-
-    accesses = [(ready, True, REG["TAU_CONE"], AFTER_RESET_CONE), (ready + 2, False, REG["TAU_CONE"], 0),
-                (ready + 4, False, COUNTERS["TAU_FRAMES"], 0), (ready + 6, True, REG["COMMIT"], 1)]
-    for cycle, write, address, data in accesses:
-        cocotb.start_soon(env.access_at(cycle, write, address, data))
-    early = st.random_event(rng, 1000, st.Region(), occupancy=(3, 0, 0, 1), lags=[0, 0, 0, 0])
-    beats = st.schedule([early], ready)
-    env.plan([beats[st.TRK], [], [], beats[st.MU]], exact=True)
-    await reset
 
     # PLAIN_STREAM is lost with the reset, so the events after it run from the reset values and the written cone
     later = event_list([tau_event(rng) for _ in range(RESET_EVENTS)], VERTEX_Z0)
     env.plan(generator.stream(later, first_phase0(env)), exact=True)
     await conclude(env, min_frames=10)
 
-    reads = {access[0]: access[5] for access in env.segment.apb if not access[1]}
-    problems = []
+    problems = lr.reset_problems(env, watch, checks.TAU, held, ready, "TAU_CONE", AFTER_RESET_CONE)
     before = env.results[0].events
     in_pass_two = [event.phase0 for event in before
                    if event.phase0 + PASS_TWO[0] <= reset_cycle <= event.phase0 + PASS_TWO[1]]
     if not in_pass_two:
         problems.append(f"no event was in pass 2 at the reset in cycle {reset_cycle}")
-    if not held:
-        problems.append("no tau word waited on the stalled lane when reset came")
-    if watch.high or watch.samples < 2 * RESET_CYCLES:
-        problems.append(f"tau_tvalid_o high in {watch.high} of {watch.samples} samples in reset")
-    if len(env.segments) != 2 or not env.segments[0].tau:
-        problems.append("no tau transfer before the reset")
-    if env.segment.beats[st.TRK][0][0] != ready:
-        problems.append("the track header did not transfer in the first cycle after reset")
-    if [reads.get(ready + 2), reads.get(ready + 4)] != [AFTER_RESET_CONE, 0]:
-        problems.append(f"TAU_CONE and TAU_FRAMES read {[reads.get(ready + 2), reads.get(ready + 4)]}")
     after = env.results[-1].events
     if any((event.config["signal_dr2"], event.config["iso_dr2"]) != (900, 5000) for event in after):
         problems.append("the model does not run every event after the reset with the written cone")
@@ -1038,16 +814,9 @@ async def tau_reset_mid_traffic(dut):
 async def tau_random_initial_state(dut):
     """Every flop and memory starts from a random value, the tau settings and counters are read back and physics
     traffic follows, bit-exact on every lane."""
-    name = "tau_random_initial_state"
-    env = await start(dut, name, 20)
-    for step, address in enumerate((REG["TAU_SEED"], REG["TAU_CONE"], REG["TAU_ISO"], COUNTERS["TAU_FRAMES"],
-                                    COUNTERS["TAU_TAUS"], COUNTERS["TAU_LOST_SEEDS"])):
-        cocotb.start_soon(env.access_at(env.ready_cycle + 4 + 2 * step, False, address))
-    source = generator.Generator("physics")
-    events = source.physics_run(FIRST_BX, 20)
-    env.plan(generator.stream(events, first_phase0(env), generator.random_lags(rng_for(name), len(events))),
-             exact=True)
-    await conclude(env, min_frames=15)
+    addresses = (REG["TAU_SEED"], REG["TAU_CONE"], REG["TAU_ISO"], COUNTERS["TAU_FRAMES"], COUNTERS["TAU_TAUS"],
+                 COUNTERS["TAU_LOST_SEEDS"])
+    env = await lr.random_initial_state(dut, "tau_random_initial_state", addresses, conclude)
     taus = sum(len(event.tau.taus) for event in env.results[-1].events)
     assert taus >= 10, f"the physics events give {taus} taus"
 
