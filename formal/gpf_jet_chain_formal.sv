@@ -27,78 +27,46 @@ module gpf_jet_chain_formal
   typedef logic [AgeW-1:0] age_t;
   typedef logic [PosW-1:0] pos_t;
 
-  // RESET
-  logic init_q = 1'b1;
-  logic rst_ni;
-
-  always_ff @(posedge clk_i) init_q <= 1'b0;
-
-  assign rst_ni = !init_q;
-
-  // TAP
-  // Every event gives Slots slot cycles, and the next first slot follows the
-  // previous one by MinPeriod cycles or more.
+  // RESET, TAP AND SETTINGS
+  logic                    rst_ni;
+  frame_tap_t              tap;
+  tap_evt_t                tap_evt;
+  logic                    in_first;
+  logic                    in_stream;
+  pos_t                    pos;
   logic                    open_q;
   pos_t                    pos_q;
   logic       [SinceW-1:0] since_q;
   logic       [CountW-1:0] emitted_q;
-  logic                    in_first;
-  logic                    in_stream;
-  pos_t                    pos;
-  logic                    in_last;
-  logic       [CountW-1:0] emitted;
-  frame_tap_t              tap;
-  tap_evt_t                tap_evt;
+  jet_cfg_t                active_q;
+  jet_cfg_t                event_cfg;
 
-  assign in_first = rst_ni && start_i && !open_q && since_q >= SinceW'(MinPeriod);
-  assign in_stream = in_first || open_q;
-  assign pos = in_first ? '0 : pos_q;
-  assign in_last = in_stream && pos == PosW'(Slots - 1);
-  assign emitted = in_first ? emitted_i : emitted_q;
-
-  always_comb begin
-    tap             = '0;
-    tap.active      = in_stream;
-    tap.first       = in_first;
-    tap.last        = in_last;
-    tap.valid       = in_stream && CountW'(pos) < emitted;
-    tap.word        = tap.valid ? word_i : '0;
-    tap_evt         = tap_evt_i;
-    tap_evt.emitted = emitted_i;
-  end
-
-  always_comb assume (emitted_i <= CountW'(Slots));
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      open_q    <= 1'b0;
-      pos_q     <= '0;
-      since_q   <= SinceW'(MinPeriod);
-      emitted_q <= '0;
-    end else begin
-      open_q <= in_stream && !in_last;
-      pos_q  <= pos + 1'b1;
-      if (in_first) begin
-        since_q   <= SinceW'(1);
-        emitted_q <= emitted_i;
-      end else if (since_q < SinceW'(MinPeriod)) begin
-        since_q <= since_q + 1'b1;
-      end
-    end
-  end
-
-  // SETTINGS
-  logic     take_shadow;
-  jet_cfg_t active_q;
-  jet_cfg_t event_cfg;
-
-  assign take_shadow = in_first && tap_evt_i.commit;
-  assign event_cfg   = take_shadow ? jet_cfg_i : active_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) active_q <= jet_cfg_default();
-    else if (commit_now_i || take_shadow) active_q <= jet_cfg_i;
-  end
+  gpf_tap_formal #(
+      .Slots    (Slots),
+      .MinPeriod(MinPeriod),
+      .cfg_t    (jet_cfg_t),
+      .CfgReset (jet_cfg_default())
+  ) u_tap (
+      .clk_i       (clk_i),
+      .start_i     (start_i),
+      .emitted_i   (emitted_i),
+      .word_i      (word_i),
+      .tap_evt_i   (tap_evt_i),
+      .cfg_i       (jet_cfg_i),
+      .commit_now_i(commit_now_i),
+      .rst_no      (rst_ni),
+      .tap_o       (tap),
+      .tap_evt_o   (tap_evt),
+      .first_o     (in_first),
+      .stream_o    (in_stream),
+      .pos_o       (pos),
+      .open_q_o    (open_q),
+      .pos_q_o     (pos_q),
+      .since_q_o   (since_q),
+      .emitted_q_o (emitted_q),
+      .active_q_o  (active_q),
+      .event_cfg_o (event_cfg)
+  );
 
   // DESIGN
   jet_t                     jet;

@@ -21,7 +21,11 @@ module gpf_regs_formal #(
     input gpf_pkg::halo_rx_cnt_t [gpf_pkg::NumSides-1:0] halo_rx_cnt_i,
     input gpf_pkg::halo_cnt_t                            halo_cnt_i,
     input gpf_pkg::jet_cnt_t                             jet_cnt_i,
-    input gpf_pkg::tau_cnt_t                             tau_cnt_i
+    input gpf_pkg::tau_cnt_t                             tau_cnt_i,
+    input logic                  [                 31:0] hist_read_data_i,
+    input logic                                          hist_pending_i,
+    input gpf_pkg::hist_widths_t                         hist_frozen_widths_i,
+    input logic                  [                 31:0] hist_frozen_events_i
 );
 
   import gpf_pkg::cfg_t;
@@ -34,6 +38,8 @@ module gpf_regs_formal #(
   import gpf_pkg::jet_cfg_default;
   import gpf_pkg::tau_cfg_t;
   import gpf_pkg::tau_cfg_default;
+  import gpf_pkg::hist_widths_t;
+  import gpf_pkg::HistWidthsReset;
 
   // Every settings port, compared as one
   typedef struct packed {
@@ -147,6 +153,11 @@ module gpf_regs_formal #(
   tau_cfg_t tau_cfg;
   settings_t cfg;
   logic commit_now;
+  logic hist_swap;
+  hist_widths_t hist_widths;
+  logic hist_read;
+  logic [2:0] hist_read_hist;
+  logic [4:0] hist_read_bin;
 
   assign cfg = {main_cfg, pup_cfg, halo_cfg, jet_cfg, tau_cfg};
 
@@ -183,7 +194,16 @@ module gpf_regs_formal #(
       .jet_cfg_o       (jet_cfg),
       .jet_cnt_i       (jet_cnt_i),
       .tau_cfg_o       (tau_cfg),
-      .tau_cnt_i       (tau_cnt_i)
+      .tau_cnt_i       (tau_cnt_i),
+      .hist_swap_o     (hist_swap),
+      .hist_widths_o   (hist_widths),
+      .hist_read_o     (hist_read),
+      .hist_read_hist_o(hist_read_hist),
+      .hist_read_bin_o (hist_read_bin),
+      .hist_read_data_i,
+      .hist_pending_i,
+      .hist_frozen_widths_i,
+      .hist_frozen_events_i
   );
 
   // ADDRESS DECODE
@@ -205,6 +225,45 @@ module gpf_regs_formal #(
   assign commit_word = page == 4'h0 && word == 6'h03;
   assign shadow_word = (page == 4'h0 && word >= 6'h10 && word <= 6'h37) || (page == 4'h1 && word <= 6'h1F);
   assign status_read = access && !pwrite_i && page == 4'h0 && word == 6'h04;
+
+  // HISTOGRAM REGISTERS
+  // HIST_CTRL, HIST_WIDTHS, HIST_STATUS and HIST_EVENTS at words 6 to 9 of page
+  // 0, the window at 0x400 to 0x7FC. A window read waits two cycles.
+  logic        hist_ctrl_word;
+  logic        hist_widths_word;
+  logic        hist_status_word;
+  logic        hist_events_word;
+  logic        window_word;
+  logic        window_read;
+  logic        swap_write;
+  logic        swap_q;
+  logic [ 1:0] waited_q;  // earlier cycles of this access phase, saturating
+  logic [15:0] widths_q;
+
+  assign hist_ctrl_word = page == 4'h0 && word == 6'h06;
+  assign hist_widths_word = page == 4'h0 && word == 6'h07;
+  assign hist_status_word = page == 4'h0 && word == 6'h08;
+  assign hist_events_word = page == 4'h0 && word == 6'h09;
+  assign window_word = paddr_i[11:10] == 2'b01;
+  assign window_read = rst_ni && psel_i && penable_i && !pwrite_i && window_word;
+  assign swap_write = write && hist_ctrl_word && pstrb_i[0] && pwdata_i[0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      swap_q   <= 1'b0;
+      waited_q <= '0;
+      widths_q <= HistWidthsReset;
+    end else begin
+      swap_q <= swap_write;
+      if (psel_i && penable_i && !pready) waited_q <= waited_q + (waited_q != 2'd3);
+      else waited_q <= '0;
+      if (write && hist_widths_word) begin
+        for (int b = 0; b < 2; b++) begin
+          if (pstrb_i[b]) widths_q[8*b+:8] <= pwdata_i[8*b+:8];
+        end
+      end
+    end
+  end
 
   // COMMIT MODEL
   // A commit is open from its COMMIT write until a start takes it or it applies
@@ -316,6 +375,28 @@ module gpf_regs_formal #(
       assert (u_regs.in_flight_q == 4'(count_q));
       assert (u_regs.pending_q == open_q);
       assert (u_regs.commit_now_q == now_q);
+
+      // window reads wait two cycles, every other access none
+      if (psel_i && penable_i) assert (pready == (!window_read || waited_q >= 2'd2));
+      assert (hist_read == (window_read && waited_q == 2'd0));
+      if (hist_read) assert (hist_read_hist == paddr_i[9:7] && hist_read_bin == paddr_i[6:2]);
+      if (access && window_read) assert (prdata == hist_read_data_i && !pslverr);
+      if (write && window_word) assert (pslverr);
+      assert (u_regs.window_wait_q == (window_read && waited_q == 2'd1));
+
+      // histogram control, never refused
+      if (write && (hist_ctrl_word || hist_widths_word)) assert (!pslverr);
+      if (write && (hist_status_word || hist_events_word)) assert (pslverr);
+      assert (hist_swap == swap_q);
+      assert (hist_widths == widths_q);
+      if (access && !pwrite_i) begin
+        if (hist_ctrl_word) assert (prdata == '0);
+        if (hist_widths_word) assert (prdata == {16'd0, widths_q});
+        if (hist_status_word) begin
+          assert (prdata == {hist_frozen_widths_i, 15'd0, swap_q || hist_pending_i});
+        end
+        if (hist_events_word) assert (prdata == hist_frozen_events_i);
+      end
     end
   end
 
@@ -330,6 +411,9 @@ module gpf_regs_formal #(
       cover (write && shadow_word && busy && pstrb_i != '0);
       cover (write_q && !write_busy_q && cfg != cfg_prev_q);
       cover (status_read && open_q);
+      cover (access && window_read && busy);
+      cover (swap_write && busy);
+      cover (write && hist_widths_word && busy && pstrb_i[1:0] == 2'b01);
     end
   end
 

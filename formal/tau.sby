@@ -15,9 +15,9 @@ reach: depth 24
 smtbmc bitwuzla
 
 [script]
-bmc: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_ram_1r1w.sv gpf_cone_test.sv gpf_tau_seed_pe.sv gpf_tau_seeds.sv gpf_tau_pe.sv gpf_tau_chain.sv gpf_tau_formal.sv --top gpf_tau_formal
-reach: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_ram_1r1w.sv gpf_cone_test.sv gpf_tau_seed_pe.sv gpf_tau_seeds.sv gpf_tau_pe.sv gpf_tau_chain.sv gpf_tau_formal.sv --top gpf_tau_formal
-cone: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_ram_1r1w.sv gpf_cone_test.sv gpf_tau_seed_pe.sv gpf_tau_seeds.sv gpf_tau_pe.sv gpf_tau_chain.sv gpf_tau_formal.sv --top gpf_cone_test_formal
+bmc: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_ram_1r1w.sv gpf_cone_test.sv gpf_tau_seed_pe.sv gpf_tau_seeds.sv gpf_tau_pe.sv gpf_tau_chain.sv gpf_tap_formal.sv gpf_tau_formal.sv --top gpf_tau_formal
+reach: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_ram_1r1w.sv gpf_cone_test.sv gpf_tau_seed_pe.sv gpf_tau_seeds.sv gpf_tau_pe.sv gpf_tau_chain.sv gpf_tap_formal.sv gpf_tau_formal.sv --top gpf_tau_formal
+cone: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_ram_1r1w.sv gpf_cone_test.sv gpf_tau_seed_pe.sv gpf_tau_seeds.sv gpf_tau_pe.sv gpf_tau_chain.sv gpf_tap_formal.sv gpf_tau_formal.sv --top gpf_cone_test_formal
 bmc: prep -top gpf_tau_formal
 reach: prep -top gpf_tau_formal
 cone: prep -top gpf_cone_test_formal
@@ -33,4 +33,5 @@ reach: cutpoint gpf_tau_formal/w:*square_eta_sq_q gpf_tau_formal/w:*square_phi_s
 ../rtl/gpf_tau_seeds.sv
 ../rtl/gpf_tau_pe.sv
 ../rtl/gpf_tau_chain.sv
+gpf_tap_formal.sv
 gpf_tau_formal.sv
