@@ -83,6 +83,7 @@ UNIT_TESTS = {
     "rtl/gpf_mu_linker.sv": "dv/tests/top/test_top_neutral.py::test_top_neutral[muon_and_electron]",
     "rtl/gpf_pf_sums.sv": "dv/tests/unit/test_vertex_arbiter.py",
     "rtl/gpf_pf_neutral.sv": "dv/tests/unit/test_vertex_arbiter.py",
+    "rtl/gpf_hist.sv": "dv/tests/unit/test_hist.py",
     "rtl/gpf_top.sv": "dv/tests/top/test_top_pup.py::test_top_pup[pup_truncation_ties]",
 }
 
