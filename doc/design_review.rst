@@ -550,3 +550,60 @@ The reviewer also found that the seed always joins its own tau, that the
 replay banks do not conflict for any delay below 96, that the seeds are final
 in time from a delay of 47 and that one multiplier serves every tau. The RTL
 registers the seed hand-over, which puts the delay at 49.
+
+Occupancy histograms
+--------------------
+
+One reviewer who had no part in the plan worked the histogram cases through
+the requirements and the plan. The three faults found are O1 to O3. The test
+names are those of the histogram cases (``test_top_hist``) and of the unit
+test of ``gpf_hist`` (``test_hist``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - A full event builds 72 candidates and suppresses 6 on the main lane.
+       At a reset width of 1 its 66 survivors land in the top bin (62 and up),
+       so nearly every event of a full-occupancy run falls in one bin of both
+       survivor histograms. At width 0 the vertex count puts 31 and 32
+       together.
+     - medium
+     - The reset widths put the largest value of every quantity below the top
+       bin: width 1 for the tracks and the PV charged candidates, width 2 for
+       the built count and both survivor counts, and width 0 for the
+       hadronic, EM and muon counts (``HIST_WIDTHS`` 0x6A01).
+     - ``test_top_hist`` ``hist_full_occupancy_reset_widths`` (events of 72
+       built candidates with every class store at capacity, read back at the
+       reset widths with no count in any top bin)
+   * - O2
+     - With values saturated at 127, width 3 never reaches bins 16 to 31,
+       and a saturated track count lands in bin 15 beside 120 to 126, against
+       the rule that the top bin holds every value from 31 << w up.
+     - low
+     - Every value is 8 bits and saturates at 255, and the top bin takes
+       every value from 31 << w up, so the saturated value lands in the top
+       bin at every width. No value above 128 can be formed, so the RTL
+       asserts that a class count never wraps (``ObjectsNoWrap``) rather than
+       saturating it.
+     - ``test_top_hist`` ``hist_bin_edges_widths_0`` to
+       ``hist_bin_edges_widths_3`` (values on every bin edge and in the top
+       bin at each width), ``test_hist`` ``bin_edges`` (255 at every width)
+       and ``saturation`` (bins and event counts saturating at 4 bits)
+   * - O3
+     - Software starts clean with two ``SWAP`` writes in a row. When the first
+       request waits for an update, the second is absorbed by it, one swap is
+       made and the frozen bank holds the events from before the first write.
+     - low
+     - Software waits for ``HIST_STATUS.PENDING`` to clear before the second
+       swap of a clean start, and the specification says so (Occupancy
+       histograms, Swap).
+     - ``test_top_hist`` ``hist_absorbed_requests_and_clean_start`` (requests
+       absorbed while one waits, a request in the swap cycle, and the clean
+       start begun inside an update)

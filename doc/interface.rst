@@ -25,8 +25,8 @@ synchronously to ``clk_i``. While it is low:
 
 - every link ``tready`` is low, every output ``tvalid`` is low and ``pready_o`` is low,
   so no port accepts a transfer while the logic behind it is in reset,
-- the cadence timer is hunting, every register returns to its reset value and
-  every counter is zero,
+- the cadence timer is hunting, every register returns to its reset value,
+  every counter is zero and both histogram banks are empty,
 - events in flight are lost without a frame.
 
 The link ``tready`` outputs and ``pready_o`` go high at the first rising edge of
@@ -1464,11 +1464,146 @@ A tau frame is emitted only for an event whose PUPPI frame decision was made.
 A reset loses every tau frame not yet on the lane, and every event in either
 pass. After a loss of lock the events in flight still give their tau frames.
 
+Occupancy histograms
+--------------------
+
+Every event that the instance starts is histogrammed, so that software can
+size stores and thresholds from real running. The histograms never touch the
+lanes. With the histograms never read the instance gives exactly the frames,
+counters and timing that it gives without them.
+
+Quantities
+~~~~~~~~~~
+
+Each event gives eight values, one per histogram. A value is 8 bits and
+saturates at 255.
+
+.. list-table::
+   :header-rows: 1
+
+   * - h
+     - Quantity
+     - Largest value
+     - Reset width
+   * - 0
+     - Tracks of the event in the region
+     - 32 from the links, 128 with the exchange on both sides
+     - 1
+   * - 1
+     - Hadronic clusters in the region
+     - 24 from the links, 120 with the exchange
+     - 0
+   * - 2
+     - Electromagnetic clusters in the region
+     - 16 from the links, 112 with the exchange
+     - 0
+   * - 3
+     - Muons in the region
+     - 4 from the links, 100 with the exchange
+     - 0
+   * - 4
+     - Candidates built
+     - 72
+     - 2
+   * - 5
+     - Main lane survivors, built minus the main lane's suppressed count
+     - 72
+     - 2
+   * - 6
+     - PUPPI lane survivors, built minus the PUPPI lane's suppressed count
+     - 72
+     - 2
+   * - 7
+     - Charged candidates from the primary vertex
+     - 32
+     - 1
+
+The objects of a class (h = 0 to 3) are those that the event's class store
+takes or loses past its capacity. They are the link objects counted in the
+link's ``ACCEPTED`` (inside the region and not in the phi halo of an enabled
+side), plus the exchange objects of the class that are stored or lost past
+capacity (no free slot, or the slot taken by a link object). Exchange objects
+outside the region, in the core or outside an open cycle do not count, and
+neither does the vertex word. A side is open for at most 48 cycles and takes
+one object per class and cycle, which gives the largest values above.
+Candidates from the primary vertex (h = 7) are the built charged candidates
+whose track is associated with the primary vertex, whether or not they
+survive.
+
+Bins
+~~~~
+
+Each histogram has 32 bins of 32-bit counts that saturate at 0xFFFFFFFF. A
+value ``v`` goes to bin ``min(v >> w, 31)``, where ``w`` (0 to 3) is the
+histogram's bin width. The top bin therefore holds every value at or above
+``31 << w``, the saturated value 255 included. The reset widths put the
+largest value of every quantity below the top bin when the exchange is off.
+
+Banks
+~~~~~
+
+The bins sit in two banks. One bank is live and counts every event. The other
+is frozen and is read over APB through ``HIST_WINDOW``. Each bank also counts
+its events (32 bits, saturating) and keeps the bin widths it is filled with.
+After reset both banks are empty, bank 0 is live, both banks hold the reset
+widths and no swap waits. ``CTRL.CNT_CLEAR`` does not touch the histograms.
+
+Every started event gives one record, whether its frames are written or
+dropped, and events in flight at a loss of lock still give theirs. The record
+of the event whose phase 0 is at cycle ``P`` adds one to the bin of its value
+in every histogram, and one to the event count, all in the live bank. Its
+update is in flight in cycles ``P + 222`` to ``P + 230``. While no bin and no
+event count has saturated, the bins of each histogram of a bank sum to the
+bank's event count.
+
+Swap
+~~~~
+
+Writing 1 to ``HIST_CTRL.SWAP`` in the access phase of cycle ``C`` requests a
+swap. The swap is made in cycle ``S``, which is ``C + 1`` unless an update is
+in flight in that cycle, and otherwise the cycle after that update, ``P +
+231``. In cycle ``S`` the roles exchange: the live bank is frozen with
+everything it counted, and the frozen bank becomes live, empty, with the
+widths that ``HIST_WIDTHS`` holds in cycle ``S``. From cycle ``S + 1`` every
+read sees the new frozen bank. So a swap never splits an event, and no event
+is lost: the event whose phase 0 is at cycle ``P`` lands in the bank that the
+request at ``C`` freezes exactly when ``P + 221 <= C``.
+
+``HIST_STATUS.PENDING`` reads 1 in cycles ``C + 1`` to ``S`` and 0 from
+``S + 1``. A second request in a cycle ``C'`` with ``C' + 1 <= S`` has no
+further effect, so requests made while one waits are absorbed by it. A
+request in cycle ``S`` itself is a new request. While the timer hunts, once
+the events started before the loss of lock have given their records, no
+update is in flight, so a swap is made in cycle ``C + 1``.
+
+To start clean, software writes ``SWAP``, reads ``HIST_STATUS`` until
+``PENDING`` is 0, and writes ``SWAP`` again. The frozen bank then holds only
+the events between the two swaps, and the live bank starts empty. Without the
+wait, a second write made while the first request waits for an update is
+absorbed, and only one swap is made.
+
+Window
+~~~~~~
+
+``HIST_WINDOW`` is 1 KiB of read-only words at ``0x400``. Histogram ``h``,
+bin ``b`` is at ``0x400 + 128h + 4b``. A read returns the bin of the bank that
+is frozen in the first cycle of its access phase, as it is in that cycle. A
+bin that the bank has not counted since it was last made live reads zero.
+A window read has two wait states: ``pready_o`` is low in the first two cycles
+of its access phase and high in the third, which returns the data. Every other
+access, a window write included, has none. A window write is refused with
+``pslverr_o`` and counts in ``APB_ERRORS``.
+
+Note that the frozen bank never changes between swaps, so reads of it in any
+order give one consistent picture, with ``HIST_EVENTS`` and the frozen widths
+of ``HIST_STATUS``.
+
 Registers
 ---------
 
-The APB port has no wait states. ``pready_o`` is high in every access phase
-after reset. A read returns the register in that cycle. A write takes effect at
+The APB port has no wait states, except for reads of ``HIST_WINDOW``, which
+have two (see Occupancy histograms). ``pready_o`` is high in every other
+access phase after reset. A read returns the register in that cycle. A write takes effect at
 the rising edge that ends the access phase, on the bytes whose ``pstrb_i`` bit
 is set. Bits not listed read as zero and ignore writes.
 
@@ -1476,7 +1611,7 @@ is set. Bits not listed read as zero and ignore writes.
 when:
 
 - the address is not mapped (reads return zero),
-- a read-only register is written,
+- a read-only register or ``HIST_WINDOW`` is written,
 - a configuration register or ``COMMIT`` is written while ``COMMIT_BUSY`` is 1.
 
 Configuration registers are the S registers of the map, those of the PUPPI
@@ -1574,7 +1709,7 @@ Configuration registers are marked S (shadow).
    * - 0x004
      - ``VERSION``
      - RO
-     - 31:0 0x00010400
+     - 31:0 0x00010500
    * - 0x008
      - ``CTRL``
      - RW
@@ -1591,6 +1726,24 @@ Configuration registers are marked S (shadow).
      - ``EXPECTED_BX``
      - RO
      - 11:0 expected crossing number of the latest started event, 0
+   * - 0x018
+     - ``HIST_CTRL``
+     - RW
+     - 0: ``SWAP``, write 1 to request a swap of the histogram banks, reads 0
+   * - 0x01C
+     - ``HIST_WIDTHS``
+     - RW
+     - 2h+1:2h bin width of histogram h, taken at the next swap, 0x6A01
+       (1, 0, 0, 0, 2, 2, 2, 1 for h = 0 to 7)
+   * - 0x020
+     - ``HIST_STATUS``
+     - RO
+     - 0: ``PENDING``, a swap waits, 0; 31:16 widths of the frozen bank,
+       laid out as ``HIST_WIDTHS``, 0x6A01
+   * - 0x024
+     - ``HIST_EVENTS``
+     - RO
+     - 31:0 event count of the frozen bank, 0
    * - 0x040
      - ``REGION_CENTER``
      - S
@@ -1743,6 +1896,10 @@ Configuration registers are marked S (shadow).
      - event counters
      - RO
      - see below
+   * - 0x400 + 128h + 4b
+     - ``HIST_WINDOW``
+     - RO
+     - 31:0 bin b of histogram h of the frozen bank, h = 0 to 7, b = 0 to 31
 
 Per-link counters, at ``0x200 + 0x40n`` plus:
 
@@ -1984,3 +2141,31 @@ Where requests meet
      - The frame is written
    * - Counter clear and the increments of a tau frame decision
      - Every counter holds its increment
+   * - ``SWAP`` written in cycle ``C`` with an update in flight in ``C + 1``
+     - The swap is made in the cycle after that update. The update's event
+       lands in the bank that is frozen
+   * - ``SWAP`` written while a swap waits (``C' + 1 <= S``)
+     - Absorbed. One swap is made
+   * - ``SWAP`` written in the cycle ``S`` of a waiting swap
+     - A new request, made from ``S + 1`` by the same rule
+   * - ``HIST_WIDTHS`` written in the swap cycle ``S``
+     - The swap takes the widths held before the write. The new widths wait
+       for the next swap
+   * - Window read whose access phase starts in the swap cycle ``S``
+     - Returns the bin of the bank frozen before the swap. A read starting
+       in ``S + 1`` returns the new frozen bank
+   * - ``HIST_EVENTS`` or ``HIST_STATUS`` read in the swap cycle ``S``
+     - The frozen bank before the swap
+   * - ``CTRL.CNT_CLEAR`` and a swap or an update in one cycle
+     - Independent. The clear never touches the histograms
+   * - A bin or an event count at 0xFFFFFFFF counted again
+     - It stays at 0xFFFFFFFF
+   * - Window write
+     - Refused with ``pslverr_o`` and counted, no wait state
+   * - ``SWAP`` or ``HIST_WIDTHS`` written while ``COMMIT_BUSY`` is 1
+     - Accepted. Neither is a configuration register
+   * - Reset during an update or a waiting swap
+     - Both banks empty, bank 0 live, reset widths, nothing waits
+   * - Window read whose access phase is under way when ``rst_ni`` rises
+     - The read is made from the first cycle after reset and has three wait
+       states. It returns zero, because both banks are empty

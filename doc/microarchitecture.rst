@@ -312,9 +312,28 @@ stream and the read side.
      - ``halo_store_cnt_t``
      - Stored and lost counts of the exchange objects
 
-The descriptor carries ``bx``, ``flags``, ``vtx_missing``, ``commit`` and
-``set`` of the streamed event, so the unit keeps its own copy of the event
-context per parity.
+The descriptor carries ``bx``, ``flags``, ``vtx_missing``, ``commit``, ``set``
+and the class counts ``objects`` of the streamed event, so the unit keeps its
+own copy of the event context per parity.
+
+The class counts are the first four histogram values. Each bank has one 8-bit
+counter per class (``objects_q``), cleared by the ``evt_start`` of the event
+that takes the bank. A counter adds the class's link write (a link object in
+the region, as counted in ``ACCEPTED``) and every exchange object of either
+side that reaches the store with the bank's parity, whether or not it gets a
+slot. An exchange object that a later link object pushes out was therefore
+counted when it arrived, and nothing is subtracted. A link object outside the
+region or in an enabled side's phi halo arrives with ``in_region`` low, and
+the receive units drop exchange objects outside the region, in the core or
+outside an open cycle before ``xobj_i``, so none of these counts. The vertex
+word is not an object. The counters of the read bank are copied into
+``desc_q.objects`` with the other fields when slot 0 is fetched.
+
+A receive side is open for 48 cycles at most and delivers one object per class
+and cycle, so a count is at most the capacity plus 96 (128, 120, 112 and 100).
+The counters therefore never saturate, and ``ObjectsNoWrap`` checks that the
+ninth bit of the sum stays clear. ``ObjectsFinalWhileFrozen`` checks that a
+bank's counts do not change from its select until it is cleared.
 
 The two track banks share one ``gpf_ram_1r1w`` of 64 words, which maps to the
 64x64 macro. Bank b holds slot s at address 32b + s, and the 62-bit local track
@@ -397,6 +416,26 @@ gpf_regs
    * - ``tau_cnt_i``
      - ``tau_cnt_t``
      - Frame counts of the tau framer
+   * - ``hist_swap_o``
+     -
+     - Flop, high in the cycle after an accepted ``SWAP`` write
+   * - ``hist_widths_o``
+     - ``hist_widths_t``
+     - ``HIST_WIDTHS``
+   * - ``hist_read_o``, ``hist_read_hist_o``, ``hist_read_bin_o``
+     - 1, 3, 5
+     - Window read request, flops, with the histogram (``paddr_i[9:7]``) and
+       bin (``paddr_i[6:2]``) held from the request
+   * - ``hist_read_data_i``
+     - 32
+     - Bin of the frozen bank, from a flop of ``gpf_hist``, two cycles after
+       ``hist_read_o``
+   * - ``hist_pending_i``
+     -
+     - A swap waits in ``gpf_hist`` (cycles ``C + 2`` to ``S``)
+   * - ``hist_frozen_widths_i``, ``hist_frozen_events_i``
+     - ``hist_widths_t``, 32
+     - Widths and event count of the frozen bank
 
 The address decode works on pages (``paddr_i[11:8]``) and words
 (``paddr_i[7:2]``). The shadow words of page 0 are contiguous from 0x040 to
@@ -436,6 +475,188 @@ refused accesses back as the ``APB_ERRORS`` increment and passes the clear of
 tau counters form one table of the page's 64 words, so a counter read is one
 64-to-1 select. The jet and tau counters take their increments at their own
 framer's decision, long after the event has left the events in flight.
+
+The histogram registers are words 6 to 9 of page 0, and the window takes
+pages 4 to 7 (``paddr_i[11:10]`` is 01). None of them is guarded, so
+``COMMIT_BUSY`` never refuses them. Window writes and writes to
+``HIST_STATUS`` and ``HIST_EVENTS`` are read-only errors with no wait state.
+``HIST_STATUS.PENDING`` is ``hist_swap_o`` or ``hist_pending_i``, which covers
+cycles ``C + 1`` to ``S``. Note that no access phase can fall in ``C + 1``, so
+only ``hist_pending_i`` is ever seen by a read.
+
+``pready_o`` stays a flop. A window read is caught in its setup phase
+(``psel_i`` high, ``penable_i`` and ``pwrite_i`` low, window address), so the
+edge that ends the setup phase clears the ready flop, sets ``hist_read_o`` and
+loads the histogram and bin. In the first access cycle ``A`` the request is
+with ``gpf_hist``, and ``hist_read_o`` keeps the ready flop low in ``A + 1``.
+``window_wait_q``, high in ``A + 1``, stops the running access from being
+caught as a new request. In ``A + 2`` ready is high and the read multiplexer
+passes ``hist_read_data_i`` to ``prdata_o``. Every other access sees
+``pready_o`` as before, low in reset and high from the first edge after it.
+
+An access phase that is already running when reset is released has had no
+setup phase out of reset. When it is a window read, the request is made in its
+first cycle after reset, where ready is still low from reset, so this one read
+waits three cycles instead of two.
+
+gpf_hist
+~~~~~~~~
+
+The histogram unit keeps two banks of bins. Each bank is one ``gpf_ram_1r1w``
+of ``NumHistograms * NumBins / 2`` words of two bins (128x64 at full size,
+the 128x64 macro with ``GPF_MACRO_RAM``). Bin b of histogram h sits in word
+``(NumBins / 2) * h + b / 2`` (16h + b/2), the even bin in the low half. One
+bank is live and takes the updates, the other is frozen and serves the window
+reads. We keep one valid bit per word and bank in flops (``valid_q``, 256
+bits), so a bank is emptied in one edge and its RAM never has to be cleared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Contract
+   * - ``record_valid_i``, ``record_value_i``
+     - 1, ``[NumHistograms-1:0][ValueW-1:0]``
+     - The packer's record of one event, valid for one cycle R (event cycle
+       220, port cycle ``P + 222``). At least ``NumHistograms + 1`` cycles
+       apart
+   * - ``swap_req_i``
+     - 1
+     - Cycle ``C + 1`` of a ``SWAP`` write in access cycle ``C``
+   * - ``widths_i``
+     - ``[NumHistograms-1:0][HistWidthW-1:0]``
+     - ``HIST_WIDTHS`` as written, taken by the new live bank in the swap
+       cycle
+   * - ``read_req_i``, ``read_hist_i``, ``read_bin_i``
+     - 1, ``[HistIndexW-1:0]``, ``[BinIndexW-1:0]``
+     - Window read, high in the first access cycle A
+   * - ``read_data_o``
+     - ``[BinW-1:0]``
+     - The bin of the read from cycle A + 2, held until the next read
+   * - ``pending_o``
+     - 1
+     - A swap waits, in cycles ``C + 2`` to S
+   * - ``frozen_widths_o``, ``frozen_events_o``
+     - ``[NumHistograms-1:0][HistWidthW-1:0]``, ``[EventW-1:0]``
+     - Widths and event count of the frozen bank, from S + 1
+
+Every output comes from a flop. The event counts and widths are kept by role
+rather than by bank (``live_events_q``, ``frozen_events_q``,
+``live_widths_q``, ``frozen_widths_q``), and the swap exchanges them. The
+frozen values therefore need no bank multiplexer in front of the outputs.
+
+Update
+^^^^^^
+
+An update runs eight read-modify-writes on consecutive cycles, op i on
+histogram i, and is in flight in cycles R to R + 8 (``HistUpdateCycles``).
+The bins of all eight values are formed in cycle R from the live widths,
+``min(v >> w, NumBins - 1)``. Op 0 reads straight from the record, and the
+other seven bins wait in a shift register (``bins_q``), so each later read
+address comes from a flop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - R
+     - Bins of every histogram. Op 0 reads word ``{0, bin/2}`` of the live
+       bank. The live event count counts the record, saturating
+   * - R + i, i = 1 to 7
+     - Op i reads word ``{i, bin/2}``. Op i - 1 writes its word back
+   * - R + 8
+     - Op 7 writes its word back
+   * - R + 9
+     - First cycle in which a waiting swap is made
+
+In the write cycle of an op the RAM data is taken as zero when the word's
+valid bit is clear, because the word still holds counts from an earlier fill
+of the bank. The addressed half is incremented, held at all ones when it is
+already there, and the whole word is written back with its valid bit set.
+The valid bit is looked up from the registered write address in the same
+cycle, beside the RAM access. Every op addresses a different histogram, so no
+write is forwarded to a later read. At reduced ``NumHistograms`` the ops are 0
+to ``NumHistograms - 1`` and the update is in flight for ``NumHistograms + 1``
+cycles.
+
+The path from ``record_value_i`` to the RAM read address in cycle R is a
+4:1 shift of 8 bits, a compare with 31, the 2:1 select between the record and
+``bins_q`` and the 2:1 port multiplexer of the bank. The write cycle holds the RAM read, a 2:1 half select, the valid mask,
+one 32-bit increment and the merge into the write word.
+
+Swap
+^^^^
+
+A request is made in the cycle it arrives (S = C + 1) unless an update is in
+flight, that is ``record_valid_i``, a read still to issue or a write in that
+cycle. It then waits in ``pending_q``, which is ``pending_o``, and is made in
+the first cycle without an update, R + 9. With R at port cycle ``P + 222``
+the update is in flight in ``P + 222`` to ``P + 230`` and a waiting swap is
+made in ``P + 231``. A request that arrives while one waits, or in S itself,
+sets nothing new. A ``SWAP`` written in S arrives in S + 1 and is a new
+request. At the edge that ends S:
+
+- ``live_bank_q`` toggles, so the old frozen bank becomes live and the old
+  live bank frozen,
+- the valid bits of the new live bank are cleared, all in that edge,
+- ``live_events_q`` clears and ``frozen_events_q`` takes the old live count,
+- ``live_widths_q`` takes ``widths_i`` and ``frozen_widths_q`` the old live
+  widths.
+
+Window read
+^^^^^^^^^^^
+
+The read takes three cycles from the first access cycle A, counted in
+``gpf_regs`` and ``gpf_hist`` together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``gpf_regs``
+     - ``gpf_hist``
+   * - A - 1
+     - Setup phase caught, histogram and bin loaded
+     -
+   * - A
+     - ``hist_read_o`` high, ``pready_o`` low
+     - RAM read of word ``{h, b/2}`` of the frozen bank, valid bit sampled
+   * - A + 1
+     - ``pready_o`` low, ``window_wait_q`` high
+     - RAM data, ``read_data_q`` loaded at the edge that ends the cycle
+   * - A + 2
+     - ``pready_o`` high, ``prdata_o`` is ``hist_read_data_i``
+     - ``read_data_o`` holds the bin
+
+A read in cycle A reads word ``{h, b/2}`` of the bank that is frozen in A and
+samples that word's valid bit in A, together with the bank and the half. The
+RAM returns the word in A + 1, and ``read_data_q`` takes the half, or zero
+for a clear valid bit, at the edge that ends A + 1. The read sees the frozen
+bank as it is in A, even when A is the swap cycle. The RAM read port of the
+live bank serves only the updates and that of the frozen bank only the window
+reads, so the two never meet on one port. A bank read in a swap cycle A
+becomes live in A + 1, but its first update write comes no earlier than
+A + 2, after the read data has left the RAM.
+
+Reset clears the control state only (valid bits, roles, widths to
+``HistWidthsReset``, counts, ``pending_q``, the update and read pipelines and
+``read_data_q``). The RAM contents are not reset, and the clear valid bits
+hide them.
+
+Assertions check that no record arrives during an update
+(``NoRecordInUpdate``), that a swap is never made in one
+(``SwapOutsideUpdate``) and that the live bank holds over it
+(``LiveBankHeldInUpdate``). A swap waits only for an update
+(``WaitOnlyForUpdate``), a bank is not written in the cycle its window read
+returns (``ReadBankNotWritten``), the frozen state changes only at a swap
+(``FrozenBankHeld``) and the live count never falls between swaps
+(``LiveEventsCount``). Update, write and read addresses stay inside the RAM
+(``UpdateAddrInRange``, ``WriteAddrInRange``, ``ReadAddrInRange``), and the
+control inputs and all outputs are known after reset. ``OpsInOrder`` checks
+that op 0 is never issued from the shift register. The live and frozen
+banks are one flop and its inverse, so they cannot coincide and need no check.
 
 gpf_pf_arbiter
 ~~~~~~~~~~~~~~
@@ -656,6 +877,10 @@ enters.
      - ``[CountW-1:0]``
      - Suppressed count of the PUPPI stream, final on the last slot and held
        until the next first slot
+   * - ``hist_record_o``
+     - ``hist_record_t``
+     - The event's eight histogram values, ``valid`` in event cycle 220 only,
+       zero in every other cycle
 
 A word or key outside ``item_o[l].valid`` is still formed, so the PUPPI sorter
 and store take them from ``item_o`` with ``pup_valid_o`` as the valid bit. The
@@ -663,6 +888,35 @@ PUPPI selection reads the 9-bit weight, before the type field limits it to
 255, and it does not read ``chs_enable``. Its compares run beside those of
 the main selection in the stage that forms the words, so the packer keeps its
 four stages.
+
+The packer gives one histogram record per event, whatever the framers later
+decide. The select stage flags a lane 0 candidate that is charged
+(``id >= PidHadronNeg``) and has ``pv`` set, and ``pv_count_q`` adds the flags
+of an event's slots, restarting with its first slot. Only lane 0 is looked at,
+because the arbiter puts every charged candidate there. In the cycle of the
+last output slot the record is formed from ``desc_o``, ``pup_suppressed_o``
+and the count, and one flop gives it on ``hist_record_o`` in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - h
+     - Value
+   * - 0 to 3
+     - ``desc_o.objects[h]``, the region store's class count of link h
+   * - 4
+     - ``desc_o.built``
+   * - 5
+     - ``desc_o.built - desc_o.suppressed``
+   * - 6
+     - ``desc_o.built - pup_suppressed_o``
+   * - 7
+     - ``pv_count_q``
+
+No value can reach 255, so none is saturated here. Assertions check that a
+record follows every last slot and comes at no other time
+(``RecordAfterLastSlot``, ``OneRecordPerEvent``, ``RecordZeroWhenIdle``), and
+that the candidate values stay within ``built`` and ``NumCand``.
 
 gpf_sorter
 ~~~~~~~~~~

@@ -79,7 +79,11 @@ Test levels
        tokens, immediate commits and resets), ``test_jet_sums`` (every word
        of 448 events against its own integer reference, and MHT against
        float64), ``test_jet_framer`` (frames, CRC, the buffer rule at 20 and
-       21 words, drops under random stalls, reset), ``test_smoke_pkg``.
+       21 words, drops under random stalls, reset), ``test_hist`` (the
+       histogram unit cycle by cycle against its own reference, at full size
+       on the behavioural RAM and on the macro model, at three histograms of
+       eight bins, and with 4-bit bins and event counts so that both
+       saturate), ``test_smoke_pkg``.
        ``test_assertion_faults`` applies the
        faults of the table below to copies of the RTL and expects every
        assertion that fails first in each run to be the one the fault aims
@@ -103,12 +107,12 @@ Test levels
      - ``make mutants``: deliberate one-line test bugs from
        ``dv/mutants/mutants.tsv``, each applied to a copy of the RTL and never
        to the product. Each is run against the test its row names, or proved
-       equal to the original by eqy in one partition per unit. The table has
-       51 rows, 17 in control logic and 26 on arithmetic data (20 of the
-       ``arith`` kind and 6 data rows that change an add or a subtract),
-       against targets of at least 16 and at least 24, with at most two
-       waivers. M56, which sends band 3 to band 2's median and RMS, was
-       written by hand for ``puppi_four_bands``. In the last ``.ci/run``
+       equal to the original by eqy in one partition per unit. The targets
+       are at least 16 rows in control logic and at least 24 on arithmetic
+       data (the ``arith`` kind and data rows that change an add or a
+       subtract), with at most two waivers. The counts of the last run are
+       in Measured results. M56, which sends band 3 to band 2's median and
+       RMS, was written by hand for ``puppi_four_bands``. In the last ``.ci/run``
        (``JOBS=2`` on two cores, beside running layouts) ``make mutants``
        took about 7 minutes. ccache shares the unchanged objects of a unit's
        models between its faults.
@@ -120,7 +124,8 @@ Test levels
        register block's commit token and shadow hold, and the receiver rules
        and ``tready`` of the link receiver at every link size, the jet
        chain's seeding, membership and first-seed rules at 4 seed elements
-       and 6 slots, and the jet framer's one frame per cadence. The tasks,
+       and 6 slots, and the jet framer's one frame per cadence. The
+       histogram proof is described with the histogram tests. The tasks,
        depths and times are in ``formal/README.rst``. Every property is
        also a concurrent assertion that Verilator checks in every simulation
        of its unit, with the gap in the commit rules given in the known
@@ -625,6 +630,162 @@ the tau lane bit for bit, with the CRC by zlib and the header at phase 0 plus
 
 ``jet_full_occupancy_1000`` also checks the tau lane on its 1,000 events, with
 the tau header at phase 0 plus 381 on every event.
+
+Histogram tests
+---------------
+
+The cases of ``test_top_hist.py`` run physics traffic or events built for the
+values a case needs, and every histogram read of every test is compared with
+the model's frozen bank in the cycle of the read. Each case also checks that
+the model reaches the situation it is written for (the swaps it makes and
+absorbs, the cycles they fall in, the values its events give), so a stimulus
+that drifts off its case fails. ``test_hist_edges_on_model`` runs the plan of
+each width set of the bin-edge cases on the model alone and fails when a
+value that the case needs is never given.
+
+Every top-level test whose run writes ``SWAP`` ends with a readout of the
+frozen bank after the counters: ``HIST_STATUS``, ``HIST_EVENTS`` and the 256
+window words, read back to back. The environment compares each read with the
+model and checks that the bins of each histogram sum to the event count while
+no bin is saturated. A readout that is missing from the log or spans a swap
+fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it exercises
+   * - ``hist_swap_in_every_cycle_of_cadence``
+     - One ``SWAP`` in each of the 48 cycles of the cadence, one per event, so
+       that nine requests fall in the cycle before an update or inside it and
+       wait for its end. ``HIST_STATUS`` is read every other cycle across the
+       swap cycle and ``HIST_EVENTS`` after it, then the last frozen bank is
+       read out whole
+   * - ``hist_absorbed_requests_and_clean_start``
+     - Four requests while one waits for an update, absorbed into one swap,
+       and a fifth in the swap cycle, which makes a second swap. Two requests
+       two cycles apart with no update make two swaps. Then the clean start
+       (``SWAP``, ``HIST_STATUS`` until ``PENDING`` is 0, ``SWAP``) begun
+       inside an update, after which the frozen bank holds only the events
+       between the two swaps and the live bank starts empty (review O3)
+   * - ``hist_swap_after_reset_and_relock``
+     - A swap before the first lock, a request one cycle before the first
+       update after reset (so the first event lands in the frozen bank), one
+       while the timer hunts and the last events in flight still update, one
+       while it hunts with nothing in flight, and one inside the first update
+       after the relock
+   * - ``hist_widths_with_swap``
+     - ``HIST_WIDTHS`` written alone and read back, written together with a
+       swap, one cycle before a swap cycle (taken) and in the swap cycle
+       (left for the next swap), with the frozen widths read from
+       ``HIST_STATUS`` after each swap. Every histogram takes each width 0 to
+       3 at some swap
+   * - ``hist_bin_edges_widths_0`` to ``hist_bin_edges_widths_3``
+     - One bank per width set, with the widths rotated so that every
+       histogram has each width 0 to 3 in one of the four cases. Values on
+       both sides of every reachable bin edge and the largest value of every
+       histogram, with the exchange on both sides, so that class counts past
+       capacity reach the top bin where the width allows it. Every top bin
+       that the largest value reaches must hold a count (review O2)
+   * - ``hist_full_occupancy_reset_widths``
+     - Full events with the exchange off at the reset widths, among them
+       events of 72 built candidates with 6 suppressed on the main lane and
+       every class store at capacity, read back after a swap. No count in
+       any top bin, the largest value of each quantity from the links
+       reached, and ``HIST_EVENTS`` equal to the started events (review O1)
+   * - ``hist_window_access``
+     - Window reads whose access phase starts in a swap cycle (the bank
+       frozen before it) and one cycle later (the new bank), ``HIST_STATUS``
+       and ``HIST_EVENTS`` read in a swap cycle, window writes refused with
+       ``pslverr_o`` and counted in ``APB_ERRORS`` without wait states, writes
+       of ``HIST_STATUS`` and ``HIST_EVENTS`` refused, ``SWAP`` and
+       ``HIST_WIDTHS`` accepted while ``COMMIT_BUSY`` is 1, and
+       ``CTRL.CNT_CLEAR`` in a swap cycle
+   * - ``hist_reset_mid_update``
+     - Reset in the middle of an update while a swap waits, then
+       ``HIST_STATUS``, ``HIST_EVENTS``, two window words and ``HIST_WIDTHS``
+       read from the first cycle after reset (both banks empty, reset widths,
+       nothing waits), then traffic with a swap and a full readout
+   * - ``hist_random_initial_state``
+     - Every flop and memory starts random (``test_top_hist_xrand``). The
+       histogram registers and two window words are read in the first cycles
+       after reset, the empty frozen bank is read whole while traffic runs,
+       then a swap and a full readout follow
+   * - ``jet_full_occupancy_1000``
+     - The 1,000-event run drains, swaps once at its end and reads the frozen
+       bank back against the model. The frozen event count must also equal
+       the ``EVENTS`` counter, and only the events started on misses may fall
+       below the capacity bin of each class
+   * - ``hist_register_map`` (``test_top_config``)
+     - Reset values of the four histogram registers and of window words, the
+       writable bits and byte strobes of ``HIST_WIDTHS``, ``SWAP`` taken only
+       from a 1 in bit 0 with its byte strobed, writes to ``HIST_STATUS``,
+       ``HIST_EVENTS``, window words and unmapped words refused with
+       ``pslverr_o`` and counted in ``APB_ERRORS``
+
+No event at the ports can give a value of 255. The largest class count is 128
+(tracks with the exchange on both sides) and the other values stop at 72, as
+the specification states. The saturated value is therefore tested only in the
+unit test of ``gpf_hist``, where ``bin_edges`` drives 255 into every histogram
+at every width.
+
+``test_hist`` drives the unit's record, swap and read ports from cycle 0 and
+compares every output in every cycle with a reference written from the
+specification. Its cases are random traffic with records 48 and 49 cycles
+apart, every bin edge at every width with zero and the largest value, a swap
+request in every cycle around an update with absorbed requests and reads at
+the swap, requests held high across updates, reset in every cycle of an update
+and while a swap waits, and saturation. The saturation case counts bins and
+event counts past their largest value, so it runs only in the build with 4-bit
+bins and event counts, because 32-bit counts cannot saturate in a simulation.
+
+The histogram proof (``formal/hist.sby``) runs the unit at 2 histograms of 4
+bins with small counts, beside a model of both banks in the harness, and
+``hist_eight`` runs it at the 8 histograms of the instance. Both prove by
+induction at depth 2 that every record adds one to exactly one bin of every
+histogram in one bank, that the frozen bank does not change between swaps,
+that the bins of each histogram sum to the bank's event count, and that a
+waiting request is served within 9 cycles at full size. ``hist_tight`` proves
+the same at the closest record spacing that the unit takes, with the wait
+bound waived as listed under known issues. The tasks, depths and run times are
+in ``formal/README.rst``. The same properties run as concurrent assertions in
+every simulation of ``gpf_hist`` (``gpf_hist_checks``), and
+``test_assertion_faults`` shows each of them fire on a fault.
+
+The histogram cover points of ``gpf_top_cover.sv`` are listed below with the
+case written for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Point
+     - Reached when
+     - Case written for it
+   * - ``HistLiveAtWidth0`` to ``HistLiveAtWidth3``
+     - A swap makes a bank live with bin width 0, 1, 2 or 3
+     - ``hist_widths_with_swap``, ``hist_bin_edges_widths_*``
+   * - ``HistTopBinTracks``, ``HistTopBinHadronic``, ``HistTopBinEm``,
+       ``HistTopBinMuons``, ``HistTopBinBuilt``, ``HistTopBinMainSurvivors``,
+       ``HistTopBinPuppiSurvivors``, ``HistTopBinPvCharged``
+     - A record adds to bin 31 of that histogram
+     - ``hist_bin_edges_widths_*``
+   * - ``HistSwapWaitsForUpdate``, ``HistSwapInRecordCycle``,
+       ``HistSwapInLastUpdateCycle``
+     - A request arrives while an update is in flight, in its record cycle or
+       in its last cycle, and waits for its end
+     - ``hist_swap_in_every_cycle_of_cadence``
+   * - ``HistWaitingRequestAbsorbed``, ``HistRequestAfterSwapCycle``
+     - A request arrives while another one waits, or in the swap cycle itself
+     - ``hist_absorbed_requests_and_clean_start``
+   * - ``HistWindowWriteRefused``, ``HistWindowReadInSwapCycle``
+     - A write to ``HIST_WINDOW`` is answered with ``pslverr_o``, or a window
+       read starts in a swap cycle
+     - ``hist_window_access``
+   * - ``HistResetInUpdate``
+     - Reset is asserted while an update is in flight
+     - ``hist_reset_mid_update``
 
 PUPPI accuracy
 --------------
@@ -1177,7 +1338,8 @@ file.
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` (635 tests passed, in ``.ci/run``) gave the
+The last run of ``make coverage`` (749 tests passed, in ``.ci/run`` at
+revision e0666fd) gave the
 figures below. A line point is a Verilator block, so the counts are blocks,
 not source lines.
 
@@ -1198,10 +1360,10 @@ not source lines.
      - 100% (13 of 13)
      - 97.06% (33 of 34)
    * - Instance
-     - 100% (742 of 742)
-     - 99.79% (948 of 950)
+     - 100% (778 of 778)
+     - 99.80% (1,010 of 1,012)
    * - Cover points
-     - 187 of 187 reached
+     - 207 of 207 reached
      -
 
 The two uncovered points are explained below. The report lists 396 excluded
@@ -1235,9 +1397,296 @@ We know of these limits of the measurement:
 - The rule finds checker code by its text. Checker logic written outside the
   macros, the assertion statements and the ``SYNTHESIS`` and ``FORMAL`` regions
   counts as RTL.
-- The pytest session of the last run took 1,435 s of wall time with four
+- The pytest session of the last run took 2,284 s of wall time with four
   workers (``JOBS=4 .ci/run`` on a clean clone, on eight cores shared with
-  two unit layouts).
+  four unit layouts, the synthesis and the gate-level run).
+
+Measured results
+----------------
+
+The figures below are the detail of the results table of the README. The
+test, coverage, fault, proof and CI figures come from ``.ci/run`` at revision
+e0666fd, and the synthesis, gate-level and layout figures are in the layout
+notes with their revisions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 40 15
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Latency, first input word to frame header
+     - At most 320 cycles, the same for every event
+     - 256 on every event of both lanes in ``test_top_stream``,
+       ``test_top_neutral``, ``test_top_puppi`` and ``test_top_pup``
+     - ``make test``
+   * - Throughput, full occupancy
+     - 1,000 consecutive events accepted at the 48-cycle cadence with no input
+       stall, one frame per cadence
+     - 1,000 events, tready never low, one frame per 48 cycles on each lane,
+       with every candidate class, in ``jet_full_occupancy_1000`` on all four
+       lanes and in ``halo_full_occupancy_1000``
+     - ``make test``
+   * - Four lanes at full occupancy
+     - The single instance's 1,000-event run on all four lanes, one frame per
+       cadence on every lane, no input stall, latency 256 on the main and
+       PUPPI lanes and the stated jet and tau header cycles
+     - 1,000 events, tready never low, one frame per 48 cycles on each of the
+       four lanes, headers at P + 256, P + 256, P + 364 and P + 381 on every
+       event, 3,165 taus in all four decay modes (``jet_full_occupancy_1000``)
+     - ``make test``
+   * - Frames bit-exact against the model, CRC against zlib
+     - Every frame
+     - Every frame of both lanes in every top-level test
+     - ``make test``
+   * - Order and conservation
+     - pt non-increasing with the stated tie-break, emitted + truncated +
+       suppressed = built
+     - Every frame of both lanes in every top-level test (NumPy lexsort on pt
+       and id, the input index through the model), each lane with its own
+       counts
+     - ``make test``
+   * - Backpressure past the output buffer
+     - Whole event dropped, flagged and counted, never lost silently
+     - ``long_stalls_drop_frames``, ``buffer_at_limit``,
+       ``pup_lane_stalls_drop_frames``, ``main_lane_stalls_pup_unaffected``
+       and ``both_lanes_stall`` pass, and the cover points ``FrameDropped``,
+       ``FrameFlaggedAfterDrop``, ``PupFrameDropped`` and
+       ``PupFrameFlaggedAfterDrop`` are reached
+     - ``make test``, ``make coverage``
+   * - Corner cases of the requirements
+     - Each one bit-exact
+     - All pass: ties at the cut on both lanes (``truncation_ties``,
+       ``pup_truncation_ties``), halo and phi wrap (``halo_edges``,
+       ``phi_wrap``), empty after full (``empty_after_full``), pt past the
+       range (``pt_out_of_range``, ``neutral_pt_range``), truncated input
+       (``truncated_each_link``), thresholds rewritten mid-run
+       (``commit_mid_run``, ``pup_thresholds_commit_mid_run``)
+     - ``make test``
+   * - Reset
+     - No port accepts a transfer while the logic behind it is in reset,
+       reset in mid-traffic, an access in the first cycle after reset ends
+     - ``reset_mid_traffic``, ``pup_reset_mid_traffic``,
+       ``apb_read_first_cycle``, ``apb_write_first_cycle``,
+       ``pup_access_first_cycle``, ``link_header_first_cycle``,
+       ``random_initial_state`` and ``tau_reset_mid_traffic`` pass, and every
+       top-level test fails on a link tready, any lane's ``tvalid`` or
+       ``pready_o`` high while ``rst_ni`` is low
+     - ``make test``
+   * - PUPPI weight within 2/256 of float64
+     - At least 99% of neutrals, every miss printed
+     - 100% of 11,233 neutrals, every weight read at the weight unit's output
+       (8,221 also in frames), no miss, and 100% of the 8,225 partially
+       weighted neutrals (``puppi_accuracy``)
+     - ``make test``
+   * - PUPPI accuracy across the stated median (640 to 1,920) and RMS (256 to
+       1,024) range
+     - At least 99% of neutrals at each edge and the middle
+     - 100% at all five settings, 2,449 neutrals each, no miss, and no miss
+       among the 1,567 to 1,860 partially weighted per setting
+       (``puppi_range_*``)
+     - ``make test``
+   * - PUPPI accuracy with a different median and RMS per eta band
+     - At least 99% of neutrals
+     - 100% of 1,345 neutrals in four bands (201 to 607 per band) and of the
+       945 partially weighted, no miss in any band (``puppi_four_bands``)
+     - ``make test``
+   * - Jet lane header
+     - One fixed cycle for every event, at most P + 384
+     - P + 364 on every event with the lane ready, in ``test_top_jet`` and
+       every top-level test
+     - ``make test``
+   * - Tau lane header
+     - One fixed cycle for every event, at most P + 416
+     - P + 381 on every event with the lane ready, in ``test_top_tau`` and
+       every top-level test
+     - ``make test``
+   * - Jets against the textbook loop
+     - Every generated event of the jet tests
+     - The jets of every event of every top-level test match an independent
+       NumPy seeded-cone loop
+     - ``make test``
+   * - Taus against an independent loop
+     - Every generated event of the tau tests
+     - The taus of every event of every top-level test match an independent
+       NumPy loop (seeds in key order, then each tau over the whole event)
+     - ``make test``
+   * - HT and MHT accuracy
+     - HT equal to the float64 sum, MHT within 1% or 2 LSB and its phi within
+       2 LSB of float64 for at least 99% of events with MHT above 10 GeV,
+       every miss printed
+     - HT equal in 603 of 603 frames, 546 of 546 events with MHT above 10 GeV
+       within both tolerances (100%), no miss, worst errors 0.51 LSB on MHT
+       and 0.62 LSB on phi (``jet_accuracy``)
+     - ``make test``
+   * - Jet lane cases
+     - Each case of the test plan bit-exact on all three lanes
+     - All 16 cases of ``test_top_jet`` pass (the jet table without
+       ``jet_register_map``), ``jet_random_initial_state`` from random initial
+       state
+     - ``make test``
+   * - Tau lane cases
+     - Each case of the test plan bit-exact on all four lanes
+     - All 18 cases of the tau table pass, ``tau_random_initial_state`` from
+       random initial state, and ``tau_register_map`` (``test_top_config``)
+     - ``make test``
+   * - Jet chain and jet framer proofs
+     - The chain at 4 elements and 6 candidates: every valid candidate a
+       seed, a member of exactly one jet or unclustered, joining the first
+       seed whose cone holds it. The jet framer one frame per cadence. Each
+       depth stated
+     - Full proofs by k-induction (``jet_chain_prove`` at depth 3,
+       ``jet_chain_prove_rate`` and ``jet_chain_cone`` at depth 4), the jet
+       framer's ready lane at depth 16 at 6 and 20 words, its stalled lane
+       unbounded (abc pdr) at 6 words and by k-induction at depth 4 at 20
+       words with cadences of 48 and 20
+     - ``make formal``
+   * - Tau chain and tau framer proofs
+     - The seed and tau chains together at 3 elements and 6 slots: every
+       valid slot in at most one signal, each seed in its own tau, a slot in
+       the first seed whose signal cone holds it, no seed in an earlier
+       seed's signal cone. The tau framer one frame per cadence. Each depth
+       stated
+     - ``tau_bmc`` bounded at depth 30 (the first event through both passes
+       and three events behind it), the cone test equal to the
+       specification's dR2 by k-induction (``tau_cone``, depth 4), 8
+       reachability covers (``tau_reach``), the tau framer's ready and
+       stalled lanes by k-induction at 2 and 8 elements (depth 16 and 4) with
+       cadences of 8, 7, 48 and 24
+     - ``make formal``
+   * - The two streams suppress differently (review P1)
+     - Conservation on both frames and both sets of counters
+     - The main stream suppresses 1 and the PUPPI stream 2 in the minimal
+       event, both conserve, and so do ``CAND_*`` and ``PUP_CAND_*``
+       (``pup_suppression_differs``)
+     - ``make test``
+   * - Halo exchange, single instance
+     - Each case of the review (H1 to H4, H6) and of the test plan bit-exact
+       on both lanes, with the output group and the ``HALO_`` counters
+     - All 13 pass: the active bit rising at phases 0, 8, 9 and one before 0
+       on each side, back-to-back full events with a side disabled by a
+       commit, geometry and enables rewritten under a leading neighbour and a
+       missing hadronic link, the two ends of the track and muon stores
+       meeting, an active bit cut short, three writes to one store in one
+       cycle, crossing mismatch, missing neighbour, objects in the core and
+       outside the region, phi wrap, one side switched in mid-run, the send
+       rule and ``HALO_LATE``, random initial state, and reset in mid-traffic
+       with accesses in the first cycle after it (``test_top_halo``)
+     - ``make test``
+   * - Halo exchange at full occupancy
+     - 1,000 events with the exchange on both sides, no input stall, one
+       frame per cadence on each lane, latency 256
+     - 1,000 events, tready never low, one frame per 48 cycles on each lane,
+       every header at phase 0 plus 256, every frame and the output group
+       bit-exact (``halo_full_occupancy_1000``)
+     - ``make test``
+   * - Ring of three instances
+     - Every frame of every instance bit-exact on both lanes, and the middle
+       region's frame equal to the one with its whole halo on the links
+       (review H5)
+     - All 5 pass (phase-0 skews of -4 and +4, a neighbour reset in
+       mid-event, the receiver reset in mid-traffic, link beats after phase
+       39). The physics check compares 8
+       of 18 crossings in each skew case and prints the 10 left out (2 with a
+       store past capacity, 8 with a tie in dR squared)
+     - ``make test``
+   * - Two-ended store
+     - No slot written twice in a cycle and no exchange object on a link
+       slot, no link object lost, stored plus discarded equal to received
+       per side
+     - Proved unbounded at a capacity of 4 with both banks (k-induction at
+       depth 2), every cover reached within 4 steps, and the same properties
+       as concurrent SVA in a checker bound into every simulation of the
+       unit, each shown to fire on a deliberate fault
+     - ``make formal`` (``store_slots``), ``make test``
+   * - Sorter order and conservation, one frame per cadence
+     - Proved at 4 slots and 6 inputs, and for the framer, each at a stated
+       depth
+     - Full proofs (sorter depth 12, framer depth 16 and unbounded PDR, at
+       the main and at the PUPPI tags)
+     - ``make formal``
+   * - Track claim, register commit, link receiver
+     - Proved at small sizes
+     - Full proofs (track claim at 4 objects and 8 tracks with k-induction
+       depth 17, commit token over both settings ports at depth 3, receiver
+       at every link size at depth 4), with reachability covers
+     - ``make formal``
+   * - Proved properties as concurrent assertions
+     - Every property also written as concurrent SVA and run in Verilator
+     - Every property, some of them in checkers bound into their units, each
+       shown to fire on a deliberate fault in a copy
+       (``test_assertion_faults``). The commit outputs of the register proof
+       are checked where they change and, from the ports, where the rules
+       require a change, ``COMMIT_BUSY`` only on ``STATUS`` reads. The jet
+       chain's rules run as ``TakeInCone``, ``EverySlotOnce`` and the checks
+       of its bound checker. The tau units carry checkers bound into the
+       seeds unit, the chain and the framer (31 checks, among them the four
+       rules of the tau proof), and every one of them fires on a deliberate
+       fault in a copy
+     - ``make formal``, ``make test``
+   * - One-line RTL faults caught
+     - 30 faults drawn across the units, half in control logic, each killed
+       or proved equivalent, at most two waived
+     - 124 faults, 61 in control logic, of which 112 killed, 10 proved
+       equivalent by eqy and 2 waived (M14, M31). The 14 newest (M118 to
+       M131) were drawn by the script from the lines that the histograms added
+       or changed, 8 of them in control logic: 13 are killed and M131 (the
+       reset value of the packer's vertex flag, read only with the slot flag
+       reset beside it) is proved equivalent. Before them, 23 rows (M95 to M117)
+       were drawn by the script from the lines that the tau lane and the
+       resets added or changed, 13 of them in control logic: 22 are killed
+       and M117 (the reset value of a cone slice's store flag, read only with
+       the store strobe) is proved equivalent. Four reset values of the tau
+       units first survived, and the assertions ``MarkersInSlot``,
+       ``TakenOnlyValid`` and ``ReadBankFollowsWrite`` kill them
+     - ``make mutants``
+   * - Lint of the simulation and synthesis builds
+     - Verilator ``-Wall`` and slang clean on each shipped build, every
+       waiver with a reason, RTL formatted with Verible
+     - Clean on both builds, two waivers with reasons, and every file of
+       ``rtl/`` and every SystemVerilog file of ``dv/`` as Verible formats it
+     - ``make lint``
+   * - Elaboration
+     - No latch, combinational loop, undriven or multiply driven net
+     - None in ``gpf_top``
+     - ``make elab``
+   * - Line and branch coverage
+     - 90% of lines and branches, every exclusion with a reason (we hold 90%
+       for each RTL file and 95% for the instance)
+     - As in the coverage results above. Every jet and tau unit is at 100%
+       line and branch
+     - ``make coverage``
+   * - Functional cover points
+     - Every point of the test plan reached
+     - 207 of 207, among them the 20 histogram points, each lane's drop, dropped flag and truncation,
+       the two selections disagreeing both ways, every exchange case of the
+       test plan, the jet cases and the tau cases
+     - ``make coverage``
+   * - CI run time
+     - About 30 minutes, about 10 for lint, test and elaboration, and at most
+       40 minutes with 4 jobs on 8 cores for the tau lane
+     - 64 min 15 s with ``JOBS=4`` on the eight cores of a machine on which
+       four unit layouts, the synthesis of the instance and the gate-level run
+       ran, on a clean clone with an empty HOME, at revision e0666fd
+       (``make coverage`` 38 min 4 s of pytest for 749 tests, ``make formal``
+       beside the other targets with ``tau_bmc`` at 52 min 52 s). This misses
+       the 40 minutes asked for, and the run was not repeated on an idle
+       machine. Before the histograms, 35 min 41 s at revision
+       730736d (``make coverage`` 23 min 54 s of pytest for 635 tests,
+       ``make formal`` beside the other targets with ``tau_bmc`` at 29 min
+       36 s). Four fault rows of that run had moved lines (M61, M62, M76,
+       M79). Their table lines were corrected in a1e9145 and the four rows
+       run again, all killed. The earlier revision f0cdcf7 took 35 min 25 s
+     - ``.ci/run``
+   * - Synthesis, gate-level netlist and layouts
+     - As in the layout notes
+     - In the layout notes (``syn/README.rst``), each with its revision
+     - ``make synth``, ``make gls``, ``make pnr BLOCK=<unit>``
+
+The repeated full-occupancy runs of the single instance run 200 events, and
+``jet_full_occupancy_1000`` and ``halo_full_occupancy_1000`` keep 1,000.
 
 Planned work
 ------------
@@ -1245,8 +1694,10 @@ Planned work
 The later hardware work of the requirements follows the PUPPI candidate lane,
 one feature at a time: halo exchange between neighbouring instances, a
 seeded-cone jet and missing-HT stage on the serialized stream, a tau candidate
-builder, and per-region occupancy histograms readable over APB. All but the
-histograms are built.
+builder, and per-region occupancy histograms readable over APB. All of them
+are built and measured. The region store's layout with the class counts
+misses our own slew check, and the CI run was timed only on a loaded
+machine.
 
 Known issues
 ------------
@@ -1309,19 +1760,18 @@ suite.
      - M56 sends band 3 to band 2's median and RMS in the weight unit.
        ``scripts/mutants.py`` has no operator for it, so it was written by
        hand together with ``puppi_four_bands``, the test it names, and not
-       drawn. It counts among the 68 rows and the 60 killed, but toward
-       neither the control nor the arithmetic target. It shows that the
+       drawn. It counts among the rows and the killed faults of the table,
+       but toward neither the control nor the arithmetic target. It shows that the
        four-band test tells the bands apart, not how well the suite catches
        a drawn fault.
    * - CI run time
-     - A ``.ci/run`` of the exchange's final RTL, on a clean clone with an
-       empty HOME and ``JOBS=2``, held to two cores of the machine by
-       ``taskset`` while layouts ran on others, took 47 min 6 s, past the
-       half hour aimed at. The pytest session of ``make coverage`` took
-       29 min 19 s for 369 tests, so lint, test and elaboration together miss
-       the ten minutes aimed at. That run failed three fault rows (two whose
-       lines had moved, one survivor), which were fixed before the landing
-       run. ``puppi_accuracy`` and the five ``puppi_range_*`` runs take about
+     - The last ``.ci/run`` took 35 min 41 s with ``JOBS=4`` on eight cores
+       (Measured results), past the half hour aimed at and within the 40
+       minutes set for the tau lane. Its pytest session of 23 min 54 s misses
+       the ten minutes aimed at for lint, test and elaboration, and the tau
+       lane has not been timed on two cores. Earlier, a run of the exchange's
+       final RTL with ``JOBS=2``, held to two cores by ``taskset`` while
+       layouts ran on others, took 47 min 6 s. ``puppi_accuracy`` and the five ``puppi_range_*`` runs take about
        19 minutes of worker time, and the ring test builds three instances in
        about 5 minutes. A machine with two cores of its own has not been
        timed.
@@ -1605,6 +2055,44 @@ suite.
    * - Default tau limits are not sums of two squares
      - No slot can lie exactly on the reset values of ``signal_dr2`` (525)
        and ``iso_dr2`` (8404), so ``tau_cone_limits`` sets 625 and 4225.
+   * - Region store over the slew limit
+     - The layout of ``gpf_region_store`` with the class counts met setup,
+       hold and DRC at both corners but left 20 pins up to 3.7 ps over the
+       320 ps slew limit at WC, all on one net of 21 loads, so ``make pnr``
+       fails it. A second layout with a 10% slew margin in the repair was
+       started and did not finish in the time it had, and the configuration
+       was left without the margin.
+   * - CI timed only on a loaded machine
+     - The last ``.ci/run`` took 64 min 15 s with four layouts, the synthesis
+       and the gate-level run beside it, over the 40 minutes asked for with 4
+       jobs on 8 cores. It was not timed on an idle machine.
+   * - Framer layout after a change of the descriptor layout only
+     - The class counts moved the descriptor bits that ``gpf_framer`` reads,
+       and its generic synthesis then differs by 39 of 22,330 cells with the
+       same flops, so it was laid out again. The linkers, the cone slices
+       and the vertex unit give the same cells as before and keep their
+       figures.
+   * - Saturated histogram value out of reach at the ports
+     - The largest class count is 128 and the other values stop at 72, so no
+       event at the ports gives 255. The RTL forms no saturation for the
+       record and asserts instead that a class count never wraps
+       (``ObjectsNoWrap`` in ``gpf_region_store``). The saturated value in
+       the top bin at every width is tested only by ``bin_edges`` of
+       ``test_hist``.
+   * - Bin and event-count saturation at reduced widths only
+     - A 32-bit bin or event count cannot saturate in a simulation, so the
+       saturation case of ``test_hist`` runs only in the build with 4-bit
+       bins and event counts. At the top level the sum of the bins is not
+       checked for a histogram with a saturated bin, and no top-level test
+       reaches one.
+   * - A swap waits on closely spaced records
+     - ``gpf_hist`` counts the record cycle as part of an update, so a record
+       in the first cycle after an update (records 9 cycles apart, the least
+       that the unit takes) keeps a waiting swap off for one more update, and
+       such records in a row keep it off without limit. The instance gives
+       one record per event, 48 cycles apart, so a waiting request is served
+       within 9 cycles there. ``hist_tight`` and ``gpf_hist_checks`` waive the
+       wait bound for the rest of a wait that met such a record.
    * - Internal names in the sums test
      - ``test_jet_sums`` reads internal signals to show that the gain waits
        for free multiplier cycles, so it fails if they are renamed.
