@@ -58,6 +58,13 @@ GPF_HOLD_MARGIN_gpf_cand_store = 20
 ifneq ($(GPF_HOLD_MARGIN_$(BLOCK)),)
 export HOLD_SLACK_MARGIN = $(GPF_HOLD_MARGIN_$(BLOCK))
 endif
+# The region store's bank logic has a few nets of twenty loads, which the
+# resizer leaves within a few ps of the slew limit on estimated wires and
+# routing pushes over it, so its repair aims 10% below the limit.
+GPF_SLEW_MARGIN_gpf_region_store = 10
+ifneq ($(GPF_SLEW_MARGIN_$(BLOCK)),)
+export SLEW_MARGIN = $(GPF_SLEW_MARGIN_$(BLOCK))
+endif
 export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP = 1
 export PRE_FLOORPLAN_TCL = $(GPF_ROOT)/syn/unbuffered_reset.tcl
