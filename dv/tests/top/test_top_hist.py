@@ -795,6 +795,17 @@ async def hist_window_access(dut):
                  if item[1] and item[2] & 0xFFC in {address & 0xFFC for address in WINDOW_WRITES}]
         if any(waits) or len(waits) != len(WINDOW_WRITES) + 2:
             problems.append(f"window writes had wait states {waits}")
+
+        # APB_ERRORS after the refused writes, and again after the clear and two more
+        counted = [(item[0], item[5], expected) for item, expected in zip(env.segment.apb, result.apb_responses)
+                   if not item[1] and item[2] == COUNTERS["APB_ERRORS"]]
+        refused = [len(WINDOW_WRITES) + 2, 2]
+        if [expected and expected[0] for _, _, expected in counted[:2]] != refused:
+            problems.append(f"the model counts {[expected for _, _, expected in counted[:2]]} in APB_ERRORS, the "
+                            f"stimulus refuses {refused} writes before the reads")
+        for cycle, value, expected in counted[:2]:
+            if expected is None or value != expected[0]:
+                problems.append(f"APB_ERRORS read at {cycle} returned {value}, model {expected}")
         return problems
 
     await conclude(env, problems_of, min_frames=count - 2)
@@ -803,16 +814,18 @@ async def hist_window_access(dut):
 # RESET AND INITIAL STATE
 
 RESET_CYCLES = 9
+READOUT_SLOTS = 24  # event slots of watchdog time for a full readout of about 1,100 cycles
 
 
 @cocotb.test()
 async def hist_reset_mid_update(dut):
     """Reset in the middle of an update while a swap waits, then HIST_STATUS, HIST_EVENTS, a window word and
-    HIST_WIDTHS read from the first cycle after reset (both banks empty, reset widths, nothing waits), and traffic
-    with a swap and a full readout."""
+    HIST_WIDTHS read from the first cycle after reset (both banks empty, reset widths, nothing waits), the whole
+    frozen bank read while it is still idle (the bank that counted events up to the reset), and traffic with a swap
+    and a full readout."""
     name = "hist_reset_mid_update"
     count = 14
-    env = await start(dut, name, 2 * count + 8)
+    env = await start(dut, name, 2 * count + 8 + READOUT_SLOTS)
     phase0 = first_phase0(env)
     starts = grid_phase0s(phase0, count)
     env.plan(generator.stream(physics(count), phase0), exact=True)
@@ -833,7 +846,11 @@ async def hist_reset_mid_update(dut):
         cocotb.start_soon(access(env, cycle, False, target))
     await reset
 
-    env.plan(generator.stream(physics(count), first_phase0(env) + 16), exact=True)
+    # Whole frozen bank before any traffic, which is the bank that was live at the reset
+    await env.wait_cycle(first_reads[-1][0] + 4)
+    cleared = await env.read_histograms()
+
+    env.plan(generator.stream(physics(count), max(first_phase0(env), env.cycle + LEAD_IN) + 16), exact=True)
     await env.wait_cycle(env.last_planned() + SETTLE)
     await env.swap()
 
@@ -850,6 +867,19 @@ async def hist_reset_mid_update(dut):
         seen = [reads.get(cycle) for cycle, _ in first_reads]
         if seen != want:
             problems.append(f"first reads after reset {seen}, the reset state gives {want}")
+
+        # The readout after reset must be able to show a bank that was not emptied
+        if waiting:
+            live = before.histograms.bank_at(waiting[0].cycle + 1)
+            counted = [start for start in live.phase0s if start + UPDATE_LAST < reset_cycle]
+            if live.number != 1 or not counted:
+                problems.append(f"bank {live.number} was live at the reset with {len(counted)} events updated, "
+                                "so the readout after reset cannot tell a cleared bank")
+        if cleared.events or any(any(row) for row in cleared.bins) or cleared.status != HIST_RESET_WIDTHS << 16:
+            problems.append(f"the frozen bank after reset reads HIST_STATUS 0x{cleared.status:08x}, "
+                            f"{cleared.events} events and {sum(map(sum, cleared.bins))} counts")
+        if len(checks.find_readouts(env.segment)) != 2:
+            problems.append("the readout after reset and the closing readout are not both in the APB log")
         return problems
 
     await conclude(env, problems_of, min_frames=count - 4)
