@@ -4,11 +4,12 @@ Giulianova-PFC is one instance of a level-1 trigger correlator. Every 48 cycles
 of a 320 MHz clock it takes one detector region on four 64-bit AXI4-Stream
 links, builds up to 72 particle-flow candidates, weights the neutral ones with
 PUPPI and ships the best 46 by pt as one 48-word CRC-protected frame. A second
-lane carries the region's PUPPI candidates, both at a fixed latency of 256
-cycles. A third lane carries the seeded-cone jets with HT and missing HT at 364
-cycles, and a fourth the hadronic taus at 381. Neighbouring instances pass each
-other the objects of their phi halo, every event is counted in eight occupancy
-histograms, and an APB4 port holds the registers, counters and histogram window.
+lane carries the region's PUPPI candidates, and both lanes have a fixed latency
+of 256 cycles. A third lane carries the seeded-cone jets with HT and missing HT
+at 364 cycles, and a fourth the hadronic taus at 381. Neighbouring instances
+pass each other the objects of their phi halo, each event is counted in eight
+occupancy histograms, and an APB4 port holds the registers, counters and
+histogram window.
 
 ```
  halo_minus ► halo_rx ─┐ (window, locate)
@@ -34,36 +35,24 @@ histograms, and an APB4 port holds the registers, counters and histogram window.
 
 ## Features
 
-- Cadence timer that finds the 48-cycle grid and keeps events in flight
-  through a loss of lock, link receivers with framing and crossing checks, and
-  a regionizer with phi wrap, two banks and per-link commit.
-- Hadronic linker of 24 PEs, EM and muon linkers with a claim network, and an
-  arbiter with track sums, EM subtraction and resolution tables.
-- PUPPI vertex association, cone sums in four slices and weights without a
-  divider.
-- Packer with zero suppression for both lanes, an insertion sorter of 24-bit
-  keys into 46 slots, and framers with CRC-32 and a two-frame buffer that drops
-  whole frames, flagged and counted.
+- Cadence timer that finds the 48-cycle grid and keeps events in flight through a loss of lock.
+- Link receivers with framing and crossing checks, and a regionizer with phi wrap, two banks and per-link commit.
+- Hadronic linker of 24 PEs, and EM and muon linkers with a claim network.
+- Arbiter with track sums, EM subtraction and resolution tables.
+- PUPPI vertex association, cone sums in four slices and weights without a divider.
+- Packer with zero suppression for both lanes, and an insertion sorter of 24-bit keys into 46 slots.
+- Framers with CRC-32 and a two-frame buffer that drops whole frames, flagged and counted.
 - PUPPI candidate lane with its own sorter, store, framer and drops.
 - Halo exchange with two-ended class stores, bit for bit unchanged when off.
 - Jet lane of 16 seed elements, with HT and MHT from a table and a CORDIC.
 - Tau lane of 8 seed and 8 tau elements with a replay store and isolation.
-- Occupancy histograms of eight per-event quantities in 32 bins of settable
-  width, with a live bank counting while a frozen one is read over APB.
-- APB4 registers with shadow copies, a commit token that switches every stage
-  on one event, and 69 saturating counters.
-
-The specification is [doc/interface.rst](doc/interface.rst), the internal
-contracts are in [doc/microarchitecture.rst](doc/microarchitecture.rst) and the
-review in [doc/design_review.rst](doc/design_review.rst). The test plan, the
-detail of every result and the known issues are in
-[doc/verification.rst](doc/verification.rst), the layouts in
-[syn/README.rst](syn/README.rst). Software includes [sw/gpf_regs.h](sw/gpf_regs.h).
+- Occupancy histograms of eight per-event quantities in 32 bins of settable width, with a live bank counting while a frozen one is read over APB.
+- APB4 registers with shadow copies, a commit token that switches every stage on one event, and 69 saturating counters.
 
 ## Measured results
 
-Each figure names the make target that measured it. The revisions and the
-detail are in doc/verification.rst and syn/README.rst.
+Each figure names the make target that measured it, and its revision and
+detail are in doc/verification.rst or syn/README.rst.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -88,7 +77,7 @@ detail are in doc/verification.rst and syn/README.rst.
 | Two-ended store | slot rules and conservation proved | proved unbounded at a capacity of 4 | `make formal` (`store_slots`) |
 | Sorter, framer, claim, commit, receiver, jet proofs | proved at small sizes, each depth stated | full proofs | `make formal` |
 | Proved properties as concurrent assertions | every property also run in Verilator | every property, each shown to fire on a fault | `make formal`, `make test` |
-| One-line RTL faults caught | 30 faults, half in control logic, at most two waived | 124 faults, 112 killed, 10 equivalent, 2 waived | `make mutants` |
+| One-line RTL faults caught | 30 faults, half in control logic, each killed or proved equivalent, at most two waived | 124 faults, 112 killed, 10 equivalent, 2 waived (M14, M31) | `make mutants` |
 | Lint | Verilator `-Wall` and slang clean, Verible format | clean on both builds, two waivers with reasons | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
 | Line and branch coverage | 90% per RTL file, 95% for the instance | 100% line in every file, instance 99.80% branch | `make coverage` |
@@ -106,27 +95,24 @@ detail are in doc/verification.rst and syn/README.rst.
 | Coverage with the histograms | 100% line per unit, 90% branch | 100% line and branch in `gpf_hist` | `make coverage` |
 | Histogram cover points | every point hit | 20 of 20 | `make coverage` |
 
-These targets are missed or met in part. The known issues list no data
-corruption or hang.
+## Misses and known issues
 
-- Lint, test and elaboration take more than ten minutes (38 min of pytest on a loaded machine).
-- The last CI run took 64 min 15 s beside four layouts, synthesis and the
-  gate-level run, over the 40 minutes asked for, and it was not timed on an
-  idle machine or on two cores.
-- `COMMIT_BUSY` between two `STATUS` reads is checked by the scoreboards only.
-- `make pnr` does not check that the extracted network of a net reaches every pin.
+The list holds the targets missed or met in part and the known weaknesses.
+None of them corrupts data or hangs the block.
+
+- Lint, test and elaboration take more than the ten minutes aimed at (38 min of pytest on a loaded machine).
+- The last CI run took 64 min 15 s beside four layouts, synthesis and the gate-level run, over the 40 minutes asked for, and CI was not timed on an idle machine or on two cores.
+- The region store's layout with the class counts meets setup, hold and DRC but leaves 20 pins up to 3.7 ps over the 320 ps slew limit at WC, and a second layout with a slew margin did not finish.
 - Paths between units are timed only against the SDC budgets.
-- The cone slice and the region store are over the project's own budget of
-  about 30,000 cells, and the exchange tracks take two more 64x64 register files.
+- Four units hold by less than 4 ps at BC after routing, and the register-file macros have one typical timing view, so their paths are not timed at the real corners.
+- `make pnr` does not check that the extracted network of a net reaches every pin of that net.
+- The cone slice and the region store are over the project's own budget of about 30,000 cells.
+- The jet chain (27,386 cells), jet sums (8,443) and tau units (12,920, 18,408 and 9,596) are over the plan's budgets.
+- The exchange tracks take two more 64x64 register files.
 - The jet sums unit iterates its CORDIC in one stage, not pipelined.
-- The jet chain (27,386 cells), jet sums (8,443) and tau units (12,920, 18,408
-  and 9,596) are over the plan's budgets.
-- The two-ended store is proved at a capacity of 4 only, and `tau_bmc` is bounded.
-- The region store's layout with the class counts leaves 20 pins up to 3.7 ps
-  over the 320 ps slew limit at WC (setup, hold and DRC met); a second layout
-  with a slew margin did not finish.
-- A waiting swap can be held off by records 9 cycles apart, which the unit
-  allows and the instance never gives (48 cycles).
+- The two-ended store is proved at a capacity of 4 only, and `tau_bmc` is bounded at depth 30.
+- A rise of `COMMIT_BUSY` between two `STATUS` reads is caught by the scoreboards only.
+- A waiting swap can be held off by records 9 cycles apart, which the unit allows and the instance never gives (48 cycles).
 - A saturated histogram value (255) is tested in the `gpf_hist` unit test only.
 
 ## Running
@@ -150,17 +136,26 @@ make lint coverage elab mutants formal
 | `make gls` | Stream test on the four lanes and reset check on the synthesized netlist of `make synth` in Icarus (outside CI) |
 
 CI runs the suite once, on the coverage models, so `make coverage` stands in
-for `make test` there. `.ci/run` installs make, ccache and the Python packages
-of `dv/requirements.txt` (cocotb 2.1, cocotbext-axi, cocotbext-apb, NumPy and
+for `make test` there. The test figures of doc/verification.rst come from such
+a run. `.ci/run` installs make, ccache and the Python packages of
+`dv/requirements.txt` (cocotb 2.1, cocotbext-axi, cocotbext-apb, NumPy and
 pytest) where they are missing, then runs the test command. The machine must
 provide Verilator 5, slang, `verible-verilog-format`, Yosys with `read_slang`,
 eqy, SymbiYosys, and the OpenROAD flow scripts with ASAP7 in `$FLOW_HOME`.
 
-## Layout
+## Directories
 
 The RTL with its file lists and lint waivers is in `rtl/`, the reference model
 in `dv/model/`, the tests in `dv/tests/`, the macro models in `dv/models/` and
-the table of deliberate one-line test bugs in `dv/mutants/`. The notes are in
-`doc/`, the flow configuration and SDC in `syn/` (nothing that the flow writes
-is kept), the C header in `sw/` and the scripts of the make targets in
-`scripts/`.
+the table of deliberate one-line test bugs in `dv/mutants/`. The proof
+harnesses are in `formal/`, the flow configuration and SDC in `syn/` (nothing
+that the flow writes is kept), the C register header in `sw/` and the scripts
+of the make targets in `scripts/`.
+
+The specification is in [doc/interface.rst](doc/interface.rst), the internal
+contracts in [doc/microarchitecture.rst](doc/microarchitecture.rst) and the
+design review in [doc/design_review.rst](doc/design_review.rst). The test plan,
+the detail of each result and the known issues are in
+[doc/verification.rst](doc/verification.rst), the layouts in
+[syn/README.rst](syn/README.rst) and the proofs in
+[formal/README.rst](formal/README.rst).
