@@ -306,6 +306,17 @@ def test_clear_word_of_a_bank_made_live_again():
     assert all(model.window(1702, 1, bin_index) == 0 for bin_index in range(32) if bin_index != 20)
 
 
+def test_update_of_a_cleared_word_starts_from_zero():
+    # Bank 0 counts value 3 before the swap of 1101 and again after it goes live in 1501. The swap in 1501 cleared
+    # it, so bin 3 reads 1 after 1701, not 2. Each event lands in the bank of the first swap made after its update.
+    model = Histograms([(800, (3,) * 8), (1096, (9,) * 8), (1400, (3,) * 8)], [1100, 1500, 1700])
+    assert model.bank_at(1702).number == 0
+    assert [model.window(1702, histogram, 3) for histogram in range(8)] == [0, 1, 1, 1, 0, 0, 0, 0]
+    assert [model.window(1702, histogram, 3 >> RESET_WIDTHS[histogram]) for histogram in range(8)] == [1] * 8
+    assert model.events(1702) == 1
+    assert [model.landing(phase0) for phase0 in (800, 1096, 1400)] == [0, 1, 2]
+
+
 # THROUGH THE MODEL
 def twelve_tracks():
     # Twelve core PV tracks of output pt 20 and nothing else: 12 built, all surviving both lanes
@@ -415,6 +426,14 @@ def test_swap_and_widths_accepted_while_commit_busy():
            write(P + 18, 0x050, 9), read(P + 20, HIST_STATUS), read(P + 22, HIST_WIDTHS)]
     result = run([{}, {}], apb=apb)
     assert responses_of(result, apb) == [(0, 0), (0b111, 0), (0, 0), (0, 0), (0, 1), (RESET_STATUS, 0), (0, 0)]
+    assert [(swap.request, swap.cycle, swap.widths) for swap in result.histograms.swaps] == [(P + 16, P + 17,
+                                                                                            (0,) * 8)]
+
+    # The bank made live in P + 17 took widths 0. Once COMMIT_BUSY is low (and the lock lost after the misses), a
+    # later swap freezes it with the events at P, P + 48 and P + 96, which shows both writes took effect.
+    apb += [read(P + 320, STATUS), write(P + 340, HIST_CTRL, 1), read(P + 342, HIST_STATUS), read(P + 344, HIST_EVENTS)]
+    result = run([{}, {}], apb=apb)
+    assert responses_of(result, apb)[-4:] == [(0, 0), (0, 0), (0, 0), (3, 0)]
 
 
 def test_cnt_clear_leaves_histograms():
@@ -462,3 +481,68 @@ def test_values_agree_with_counters():
     assert totals[5] == counters["CAND_BUILT"] - counters["CAND_SUPPRESSED"]
     assert totals[6] == counters["CAND_BUILT"] - counters["PUP_CAND_SUPPRESSED"]
     assert sum(totals) > 0
+
+
+@pytest.mark.parametrize("start, frozen_before", [(P + 229, True), (P + 230, True), (P + 231, True),
+                                                   (P + 232, False)])
+def test_window_read_waiting_across_the_swap_cycle(start, frozen_before):
+    # SWAP in P + 221 is made in P + 231. A read that starts before S and is still in its wait states in S returns
+    # the bank that was frozen in its first cycle.
+    apb = [write(P + 221, HIST_CTRL, 1), read(start, window(0, 2))]
+    result = run([quantities_event()], apb=apb)
+    assert [swap.cycle for swap in result.histograms.swaps] == [P + 231]
+    assert responses_of(result, apb) == [(0, 0), (0 if frozen_before else 1, 0)]
+    assert result.apb_waits[-2:] == [0, 2]
+
+
+def test_window_write_leaves_the_frozen_bank():
+    # The swap of P + 375 freezes the event at P and its three misses. Writes to two counted words are refused and
+    # the words read back unchanged.
+    apb = [write(P + 365, HIST_CTRL, 1), write(P + 380, window(0, 2), 7), write(P + 382, window(0, 0), 0),
+           read(P + 384, window(0, 2)), read(P + 388, window(0, 0)), read(P + 392, APB_ERRORS)]
+    result = run([quantities_event()], apb=apb)
+    assert responses_of(result, apb) == [(0, 0), (0, 1), (0, 1), (1, 0), (3, 0), (2, 0)]
+    assert result.apb_waits[-6:] == [0, 0, 0, 2, 2, 0]
+
+
+# RECORDS
+def test_dropped_frames_still_give_records():
+    # Main and PUPPI lanes never ready, so most frames are dropped. Every started event is still counted, and the
+    # frozen bank holds the bins that the reset widths give to the recorded values.
+    events = Generator("mixed").mixed(0, 12)
+    probe = Model().run(Trace(ready_cycle=0, beats=stream(events, FIRST), end_cycle=FIRST + 48 * 16))
+    request = max(phase0 for phase0, _values in probe.records) + 231
+    apb = [write(request, HIST_CTRL, 1), read(request + 2, HIST_EVENTS)]
+    apb += [read(request + 4 * (index + 1), window(histogram, bin_index))
+            for index, (histogram, bin_index) in enumerate((h, b) for h in range(8) for b in range(32))]
+    result = Model().run(Trace(ready_cycle=0, beats=stream(events, FIRST), apb=apb, end_cycle=request + 4 * 260,
+                               out_transfers=[], pup_transfers=[]))
+    counters = result.counters
+    assert counters["FRAMES_DROPPED"] > 0 and counters["PUP_FRAMES_DROPPED"] > 0
+    assert result.records == probe.records and len(result.records) == counters["EVENTS"]
+
+    expected = [[0] * 32 for _ in range(8)]
+    for _phase0, values in result.records:
+        for histogram, value in enumerate(values):
+            expected[histogram][min(value >> (1, 0, 0, 0, 2, 2, 2, 1)[histogram], 31)] += 1
+    responses = responses_of(result, apb)
+    assert responses[1] == (len(result.records), 0)
+    words = [value for value, _error in responses[2:]]
+    assert [words[32 * histogram:32 * (histogram + 1)] for histogram in range(8)] == expected
+    assert all(sum(row) == len(result.records) for row in expected)
+
+
+def test_survivors_counted_before_truncation():
+    # 32 core PV tracks and 40 high clusters give more survivors than the 46 slots of a frame. The survivor values
+    # are built minus suppressed, so the truncated candidates still count.
+    places = iter([(eta, phi) for eta in range(-96, 97, 12) for phi in range(-66, 67, 12)])
+    tracks = [Track(pt=40, eta=eta, phi=phi, z0=0) for _, (eta, phi) in zip(range(32), places)]
+    hadronic = [Cluster(pt=200, eta=eta, phi=phi) for _, (eta, phi) in zip(range(24), places)]
+    em = [Cluster(pt=100, eta=eta, phi=phi) for _, (eta, phi) in zip(range(16), places)]
+    result = run([dict(tracks=tracks, hadronic=hadronic, em=em, vertex=Vertex(0))])
+    event = event_at(result, P)
+    assert event.truncated > 0 and event.pup_truncated > 0
+    assert event.hist_values[:4] == (32, 24, 16, 0) and event.hist_values[7] == 32
+    assert event.hist_values[4:7] == (event.built, event.built - event.suppressed, event.built - event.pup_suppressed)
+    assert event.hist_values[5] == event.emitted + event.truncated
+    assert event.hist_values[6] == event.pup_emitted + event.pup_truncated
