@@ -1518,13 +1518,13 @@ saturates at 255.
      - 32
      - 1
 
-The objects of a class (h = 0 to 3) are those that the event's class store
-takes or loses past its capacity. They are the link objects counted in the
+The objects of a class (h = 0 to 3) are the link objects counted in the
 link's ``ACCEPTED`` (inside the region and not in the phi halo of an enabled
-side), plus the exchange objects of the class that are stored or lost past
-capacity (no free slot, or the slot taken by a link object). Exchange objects
-outside the region, in the core or outside an open cycle do not count, and
-neither does the vertex word. A side is open for at most 48 cycles and takes
+side), plus the exchange objects of the class that are stored, find no free
+slot, or lose their slot to a link object. Extra link beats, those past the
+announced count or the capacity (counted in ``OVERFLOW``), do not count. Exchange objects outside the region, in
+the core or outside an open cycle do not count, and neither does the vertex
+word. A side is open for at most 48 cycles and takes
 one object per class and cycle, which gives the largest values above.
 Candidates from the primary vertex (h = 7) are the built charged candidates
 whose track is associated with the primary vertex, whether or not they
@@ -1560,14 +1560,15 @@ Swap
 ~~~~
 
 Writing 1 to ``HIST_CTRL.SWAP`` in the access phase of cycle ``C`` requests a
-swap. The swap is made in cycle ``S``, which is ``C + 1`` unless an update is
-in flight in that cycle, and otherwise the cycle after that update, ``P +
-231``. In cycle ``S`` the roles exchange: the live bank is frozen with
+swap. The swap is made in cycle ``S``. ``S`` is ``C + 1`` when no update is
+in flight in cycle ``C + 1``, and otherwise ``P + 231``, the cycle after that
+update. In cycle ``S`` the roles exchange: the live bank is frozen with
 everything it counted, and the frozen bank becomes live, empty, with the
 widths that ``HIST_WIDTHS`` holds in cycle ``S``. From cycle ``S + 1`` every
 read sees the new frozen bank. So a swap never splits an event, and no event
-is lost: the event whose phase 0 is at cycle ``P`` lands in the bank that the
-request at ``C`` freezes exactly when ``P + 221 <= C``.
+is lost. The event whose phase 0 is at cycle ``P`` lands in the bank frozen by
+the first request made in a cycle ``C`` with ``P + 221 <= C``, where a request
+absorbed by a waiting swap counts as that swap.
 
 ``HIST_STATUS.PENDING`` reads 1 in cycles ``C + 1`` to ``S`` and 0 from
 ``S + 1``. A second request in a cycle ``C'`` with ``C' + 1 <= S`` has no
