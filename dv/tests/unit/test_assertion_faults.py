@@ -925,23 +925,39 @@ def test_jet_shadow_fires_first(tmp_path, capfd, no_coverage, name):
     assert sorted(first) == [f"gpf_jet_chain.u_checks.{check}" for check in checks], first
 
 
-def tau_failures(folder, capfd, fault, name):
-    """Names of every assertion that fails on the tau unit test with the fault."""
+def run_stimulus(name, toplevel, sources, testcase, plusargs=TIME_ZERO_PLUSARGS, **options):
+    run_cocotb(
+        name=name,
+        toplevel=toplevel,
+        test_module="test_assertion_faults",
+        filelist=None,
+        sources=sources,
+        build_args=["-j", "2"],
+        testcase=testcase,
+        plusargs=plusargs,
+        **options,
+    )
+
+
+def stimulus_failures(folder, capfd, fault, name, toplevel, sources, testcase, plusargs=TIME_ZERO_PLUSARGS):
+    """Names of every assertion that fails on the stimulus with the fault.
+
+    sources gives the file list from the rtl folder of the faulted copy.
+    """
     rtl = faulted_copy(folder, fault)
     # The run stops at the error limit or ends with the test's own mismatches
     with pytest.raises(AssertionError):
-        run_cocotb(
-            name=f"faults/tau_{name}",
-            toplevel="tb_tau_chain",
-            test_module="test_assertion_faults",
-            filelist=None,
-            sources=[rtl / Path(file).name for file in TAU_RTL] + [HERE / "tb_tau_chain.sv"],
-            includes=[rtl / "include"],
-            build_args=["-j", "2"],
-            testcase="events_directed_and_random",
-            plusargs=[f"+verilator+error+limit+{ERROR_LIMIT}"],
-        )
-    return {name for _, name in failed_assertions(capfd.readouterr().out)}
+        run_stimulus(f"faults/{name}", toplevel, sources(rtl), testcase, includes=[rtl / "include"],
+                     plusargs=[*plusargs, f"+verilator+error+limit+{ERROR_LIMIT}"])
+    return {assertion for _, assertion in failed_assertions(capfd.readouterr().out)}
+
+
+def tau_failures(folder, capfd, fault, name):
+    """Names of every assertion that fails on the tau unit test with the fault."""
+    return stimulus_failures(
+        folder, capfd, fault, f"tau_{name}", "tb_tau_chain",
+        lambda rtl: [rtl / Path(file).name for file in TAU_RTL] + [HERE / "tb_tau_chain.sv"],
+        "events_directed_and_random", plusargs=[])
 
 
 @pytest.mark.parametrize("check", list(TAU_SEEDS_FAULTS))
@@ -957,66 +973,26 @@ def test_tau_chain_check_fires(tmp_path, capfd, no_coverage, check):
 
 
 def test_tau_framer_passes_unmodified():
-    run_cocotb(
-        name="tau/faults_tau_framer",
-        toplevel="gpf_tau_framer",
-        test_module="test_assertion_faults",
-        filelist=None,
-        sources=tau_framer_sources(macro=False),
-        build_args=["-j", "2"],
-        testcase="tau_framer_events",
-        plusargs=TIME_ZERO_PLUSARGS,
-    )
+    run_stimulus("tau/faults_tau_framer", "gpf_tau_framer", tau_framer_sources(macro=False), "tau_framer_events")
 
 
 @pytest.mark.parametrize("check", list(TAU_FRAMER_FAULTS))
 def test_tau_framer_check_fires(tmp_path, capfd, no_coverage, check):
-    rtl = faulted_copy(tmp_path, TAU_FRAMER_FAULTS[check])
-    with pytest.raises(AssertionError):
-        run_cocotb(
-            name=f"faults/tau_framer_{check}",
-            toplevel="gpf_tau_framer",
-            test_module="test_assertion_faults",
-            filelist=None,
-            sources=[rtl / Path(file).name if file.startswith("rtl/") else file
+    failed = stimulus_failures(
+        tmp_path, capfd, TAU_FRAMER_FAULTS[check], f"tau_framer_{check}", "gpf_tau_framer",
+        lambda rtl: [rtl / Path(file).name if file.startswith("rtl/") else file
                      for file in tau_framer_sources(macro=False)],
-            includes=[rtl / "include"],
-            build_args=["-j", "2"],
-            testcase="tau_framer_events",
-            plusargs=[*TIME_ZERO_PLUSARGS, f"+verilator+error+limit+{ERROR_LIMIT}"],
-        )
-    failed = {name for _, name in failed_assertions(capfd.readouterr().out)}
+        "tau_framer_events")
     assert f"gpf_tau_framer.u_checks.{check}" in failed, sorted(failed)
 
 
 def test_hist_passes_unmodified():
-    run_cocotb(
-        name="hist/faults_hist",
-        toplevel="gpf_hist",
-        test_module="test_assertion_faults",
-        filelist=None,
-        sources=[f"rtl/{file}" for file in HIST_RTL],
-        build_args=["-j", "2"],
-        testcase="hist_events",
-        plusargs=TIME_ZERO_PLUSARGS,
-    )
+    run_stimulus("hist/faults_hist", "gpf_hist", [f"rtl/{file}" for file in HIST_RTL], "hist_events")
 
 
 @pytest.mark.parametrize("check", list(HIST_FAULTS))
 def test_hist_check_fires(tmp_path, capfd, no_coverage, check):
     old, new = HIST_FAULTS[check]
-    rtl = faulted_copy(tmp_path, ("rtl/gpf_hist.sv", old, new))
-    with pytest.raises(AssertionError):
-        run_cocotb(
-            name=f"faults/hist_{check}",
-            toplevel="gpf_hist",
-            test_module="test_assertion_faults",
-            filelist=None,
-            sources=[rtl / file for file in HIST_RTL],
-            includes=[rtl / "include"],
-            build_args=["-j", "2"],
-            testcase="hist_events",
-            plusargs=[*TIME_ZERO_PLUSARGS, f"+verilator+error+limit+{ERROR_LIMIT}"],
-        )
-    failed = {name for _, name in failed_assertions(capfd.readouterr().out)}
+    failed = stimulus_failures(tmp_path, capfd, ("rtl/gpf_hist.sv", old, new), f"hist_{check}", "gpf_hist",
+                               lambda rtl: [rtl / file for file in HIST_RTL], "hist_events")
     assert f"gpf_hist.u_checks.{check}" in failed, sorted(failed)

@@ -170,6 +170,11 @@ class Plan:
         self.records[cycle] = values
         self.length = max(self.length, cycle + 1)
 
+    def add_random_record(self, cycle, rng):
+        """A record whose values are drawn in its cycle from the widths of the live bank."""
+        self.add_record(cycle, lambda model: [
+            random_value(rng, self.cfg, w) for w in model.banks[model.live].widths])
+
 
 def edge_values(cfg, width):
     """Values on both sides of every bin edge of a width, with zero and the largest value."""
@@ -319,11 +324,12 @@ class Bench:
             assert self.model.cases.get(name, 0) > 0, f"case {name} never happened, cases {self.model.cases}"
 
 
-async def bench_for(dut, watchdog_cycles):
+async def bench_for(dut, watchdog_cycles, seed):
+    """A started bench, its configuration, the random stream of the test and an empty plan."""
     cfg = Config(dut)
     bench = Bench(dut, cfg)
     await bench.start(watchdog_cycles)
-    return bench
+    return bench, cfg, random.Random(seed), Plan(cfg)
 
 
 def reachable_bins(cfg, width):
@@ -334,15 +340,11 @@ def reachable_bins(cfg, width):
 @cocotb.test()
 async def random_traffic(dut):
     """Records at 48 and 49 cycles, random widths and swaps, and reads of every bin all the time."""
-    bench = await bench_for(dut, 40_000)
-    cfg = bench.cfg
-    rng = random.Random(17)
-    plan = Plan(cfg)
+    bench, cfg, rng, plan = await bench_for(dut, 40_000, 17)
     plan.sweep_gaps = [1, 2, 3, 4, 4, 5]
 
     for cycle in record_cycles(rng, 30, 300):
-        plan.add_record(cycle, lambda model, rng=rng: [
-            random_value(rng, cfg, w) for w in model.banks[model.live].widths])
+        plan.add_random_record(cycle, rng)
     for cycle in range(0, plan.length, 20):
         plan.widths[cycle + rng.randrange(20)] = random_widths(rng, cfg)
     cycle, end = 10, plan.length
@@ -361,10 +363,7 @@ async def random_traffic(dut):
 @cocotb.test()
 async def bin_edges(dut):
     """Every width in every histogram, with values on both sides of every bin edge, zero and the maximum."""
-    bench = await bench_for(dut, 60_000)
-    cfg = bench.cfg
-    rng = random.Random(23)
-    plan = Plan(cfg)
+    bench, cfg, rng, plan = await bench_for(dut, 60_000, 23)
     plan.sweep_gaps = [1, 2, 3, 4]
 
     cycle = 5
@@ -397,10 +396,7 @@ async def swap_around_update(dut):
     widths_i changes in every cycle, so the swap must take the widths of its
     own cycle.
     """
-    bench = await bench_for(dut, 40_000)
-    cfg = bench.cfg
-    rng = random.Random(31)
-    plan = Plan(cfg)
+    bench, cfg, rng, plan = await bench_for(dut, 40_000, 31)
     span = cfg.update_cycles
     offsets = range(-3, span + 3)
     variants = ["alone", "next", "at_swap", "after_swap", "every_cycle", "two_after"]
@@ -411,8 +407,7 @@ async def swap_around_update(dut):
     for variant in variants:
         for offset in offsets:
             record = first + number * CADENCE
-            plan.add_record(record, lambda model, rng=rng: [
-                random_value(rng, cfg, w) for w in model.banks[model.live].widths])
+            plan.add_random_record(record, rng)
             request = record + offset
             swap = record + span if 0 <= offset < span else request
             plan.add_swap(request)
@@ -445,14 +440,10 @@ async def swap_around_update(dut):
 @cocotb.test()
 async def held_requests(dut):
     """swap_req_i high for long stretches, over updates and between them."""
-    bench = await bench_for(dut, 20_000)
-    cfg = bench.cfg
-    rng = random.Random(37)
-    plan = Plan(cfg)
+    bench, cfg, rng, plan = await bench_for(dut, 20_000, 37)
     plan.sweep_gaps = [1, 3]
     for cycle in record_cycles(rng, 10, 60):
-        plan.add_record(cycle, lambda model, rng=rng: [
-            random_value(rng, cfg, w) for w in model.banks[model.live].widths])
+        plan.add_random_record(cycle, rng)
     cycle = 0
     while cycle < plan.length:
         stretch = rng.choice([1, 2, 3, 10, 30, 60])
@@ -470,10 +461,7 @@ async def held_requests(dut):
 @cocotb.test()
 async def reset_in_update(dut):
     """Reset in every cycle of an update and while a swap waits, with a read in the first cycle after it."""
-    bench = await bench_for(dut, 80_000)
-    cfg = bench.cfg
-    rng = random.Random(41)
-    plan = Plan(cfg)
+    bench, cfg, rng, plan = await bench_for(dut, 80_000, 41)
     plan.sweep_gaps = [2, 3, 4]
     span = cfg.update_cycles
 
@@ -485,8 +473,7 @@ async def reset_in_update(dut):
                 plan.widths[cycle] = random_widths(rng, cfg)
                 records = record_cycles(rng, cycle + 2, 6)
                 for at in records:
-                    plan.add_record(at, lambda model, rng=rng: [
-                        random_value(rng, cfg, w) for w in model.banks[model.live].widths])
+                    plan.add_random_record(at, rng)
                 plan.add_swap(records[2] + 20)
                 last = records[-1]
                 if waiting:
@@ -500,8 +487,7 @@ async def reset_in_update(dut):
                 # Then the banks must count from zero again
                 records = record_cycles(rng, after + rng.choice([1, 5, 30]), 4)
                 for at in records:
-                    plan.add_record(at, lambda model, rng=rng: [
-                        random_value(rng, cfg, w) for w in model.banks[model.live].widths])
+                    plan.add_random_record(at, rng)
                 plan.add_swap(records[-1] + rng.randrange(-2, span + 2))
                 cycle = plan.length + 300
                 plan.length = cycle
@@ -513,11 +499,8 @@ async def reset_in_update(dut):
 @cocotb.test()
 async def saturation(dut):
     """Bins and event counts at their largest value counted again, at reduced count widths."""
-    bench = await bench_for(dut, 20_000)
-    cfg = bench.cfg
+    bench, cfg, rng, plan = await bench_for(dut, 20_000, 43)
     assert cfg.bin_max < 1000 and cfg.event_max < 1000, "saturation needs a build with narrow counts"
-    rng = random.Random(43)
-    plan = Plan(cfg)
     plan.sweep_gaps = [1, 2, 3]
     plan.widths[0] = [0] * cfg.histograms
     plan.add_swap(1)
