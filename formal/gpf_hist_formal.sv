@@ -1,4 +1,4 @@
-// Formal harness of the histogram banks with free records, reads and swap requests and a model of both banks.
+// Formal harness of the histogram banks with free records, reads and swap requests, on the model of the bound checker.
 module gpf_hist_formal #(
     parameter int unsigned NumHistograms = 2,
     parameter int unsigned NumBins = 4,
@@ -21,13 +21,12 @@ module gpf_hist_formal #(
 );
 
   import gpf_pkg::HistWidthW;
-  import gpf_pkg::HistWidthsReset;
 
   localparam int unsigned NumBanks = 2;
   localparam int unsigned Depth = NumHistograms * NumBins / 2;
   localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned RamW = 2 * BinW;
-  localparam int unsigned AgeW = $clog2(NumHistograms + 1);
+  localparam int unsigned AgeW = $clog2(NumHistograms + 2);
   localparam int unsigned GapW = $clog2(RecordGap + 1);
   localparam int unsigned SumW = BinW + BinIndexW + 1;
   localparam logic [BinW-1:0] BinMax = '1;
@@ -35,8 +34,6 @@ module gpf_hist_formal #(
 
   typedef logic [NumHistograms-1:0][HistWidthW-1:0] widths_t;
   typedef logic [NumHistograms-1:0][NumBins-1:0][BinW-1:0] bank_bins_t;
-
-  localparam widths_t WidthsReset = HistWidthsReset[NumHistograms-1:0];
 
   // RESET
   // Reset is asserted in the first cycle and may be asserted again in any later cycle.
@@ -49,9 +46,6 @@ module gpf_hist_formal #(
 
   // RECORD SPACING
   logic [GapW-1:0] gap_q;  // cycles since the latest record, saturating
-  logic            record;
-
-  assign record = rst_ni && record_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) gap_q <= GapW'(RecordGap);
@@ -63,97 +57,8 @@ module gpf_hist_formal #(
 
   always_comb if (rst_ni && read_req_i) assume (32'(read_hist_i) < NumHistograms);
 
-  // BIN RULE
-  function automatic logic [BinIndexW-1:0] value_bin(logic [ValueW-1:0] value,
-                                                     logic [HistWidthW-1:0] width);
-    int unsigned shifted;
-    shifted = 32'(value) >> width;
-    return (shifted > NumBins - 1) ? BinIndexW'(NumBins - 1) : BinIndexW'(shifted);
-  endfunction
-
   function automatic logic [AddrW-1:0] word_of(int unsigned hist, int unsigned bin);
     return AddrW'(hist * (NumBins / 2) + bin / 2);
-  endfunction
-
-  // MODEL OF BOTH BANKS
-  // A record is added whole at the end of its first cycle. The update then
-  // runs for NumHistograms more cycles, and age_q counts them.
-  bank_bins_t [     NumBanks-1:0]                bins_q;
-  logic       [     NumBanks-1:0][   EventW-1:0] events_q;
-  widths_t    [     NumBanks-1:0]                widths_q;
-  logic       [     NumBanks-1:0]                lost_q;  // a count saturated
-  logic                                          live_q;
-  logic                                          pending_q;
-  logic       [         AgeW-1:0]                age_q;
-  logic                                          update_bank_q;
-  logic       [NumHistograms-1:0][BinIndexW-1:0] update_bin_q;
-  logic       [NumHistograms-1:0]                update_adds_q;  // bin was below its maximum
-  logic                                          busy;
-  logic                                          swap;
-  logic       [NumHistograms-1:0][BinIndexW-1:0] record_bin;
-  logic       [NumHistograms-1:0]                record_adds;
-  logic                                          record_lost;
-
-  // A request, new or waiting, is made in the first cycle without an update,
-  // the record cycle counting as one.
-  assign busy = age_q != '0;
-  assign swap = rst_ni && (pending_q || swap_req_i) && !busy && !record_i;
-
-  always_comb begin
-    record_lost = events_q[live_q] == EventMax;
-    for (int h = 0; h < NumHistograms; h++) begin
-      record_bin[h]  = value_bin(value_i[h], widths_q[live_q][h]);
-      record_adds[h] = bins_q[live_q][h][record_bin[h]] != BinMax;
-      if (!record_adds[h]) record_lost = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bins_q        <= '0;
-      events_q      <= '0;
-      widths_q      <= {WidthsReset, WidthsReset};
-      lost_q        <= '0;
-      live_q        <= 1'b0;
-      pending_q     <= 1'b0;
-      age_q         <= '0;
-      update_bank_q <= 1'b0;
-      update_bin_q  <= '0;
-      update_adds_q <= '0;
-    end else begin
-      pending_q <= (pending_q || swap_req_i) && !swap;
-      if (swap) begin
-        live_q            <= !live_q;
-        bins_q[!live_q]   <= '0;
-        events_q[!live_q] <= '0;
-        widths_q[!live_q] <= widths_i;
-        lost_q[!live_q]   <= 1'b0;
-      end
-      if (record_i) begin
-        age_q         <= AgeW'(1);
-        update_bank_q <= live_q;
-        update_bin_q  <= record_bin;
-        update_adds_q <= record_adds;
-        for (int h = 0; h < NumHistograms; h++) begin
-          if (record_adds[h]) begin
-            bins_q[live_q][h][record_bin[h]] <= bins_q[live_q][h][record_bin[h]] + 1'b1;
-          end
-        end
-        if (events_q[live_q] != EventMax) events_q[live_q] <= events_q[live_q] + 1'b1;
-        if (record_lost) lost_q[live_q] <= 1'b1;
-      end else if (busy) begin
-        age_q <= (age_q == AgeW'(NumHistograms)) ? '0 : age_q + 1'b1;
-      end
-    end
-  end
-
-  // Bins the model holds and the update in flight has not written yet
-  function automatic logic [BinW-1:0] model_bin(int unsigned bank, int unsigned hist,
-                                                int unsigned bin);
-    logic waiting;
-    waiting = busy && update_bank_q == 1'(bank) && hist + 1 >= 32'(age_q) &&
-        update_bin_q[hist] == BinIndexW'(bin) && update_adds_q[hist];
-    return bins_q[bank][hist][bin] - BinW'(waiting);
   endfunction
 
   // DESIGN
@@ -184,6 +89,66 @@ module gpf_hist_formal #(
       .frozen_events_o(frozen_events)
   );
 
+  // MODEL OF BOTH BANKS
+  // The model, the swap rule, the read pipeline and the swap history are those
+  // of gpf_hist_checks, bound into u_hist as in simulation, so its assertions
+  // are proved here too. A record is added whole at the end of its first
+  // cycle, and the update then runs for NumHistograms more cycles.
+  bank_bins_t [     NumBanks-1:0]                bins_q;
+  logic       [     NumBanks-1:0][   EventW-1:0] events_q;
+  widths_t    [     NumBanks-1:0]                widths_q;
+  logic       [     NumBanks-1:0]                lost_q;  // a count saturated
+  logic                                          live_q;
+  logic                                          pending_q;
+  logic       [         AgeW-1:0]                age_q;
+  logic                                          busy;
+  logic                                          swap;
+  logic       [NumHistograms-1:0][BinIndexW-1:0] record_bin;
+
+  assign bins_q     = u_hist.u_checks.bins_q;
+  assign events_q   = u_hist.u_checks.events_q;
+  assign widths_q   = u_hist.u_checks.widths_q;
+  assign lost_q     = u_hist.u_checks.lost_q;
+  assign live_q     = u_hist.u_checks.live_q;
+  assign pending_q  = u_hist.u_checks.pending_q;
+  assign age_q      = u_hist.u_checks.age_q;
+  assign busy       = u_hist.u_checks.busy;
+  assign swap       = u_hist.u_checks.swap;
+  assign record_bin = u_hist.u_checks.record_bin;
+
+  // UPDATE IN FLIGHT
+  logic                                    update_bank_q;
+  logic [NumHistograms-1:0][BinIndexW-1:0] update_bin_q;
+  logic [NumHistograms-1:0]                update_adds_q;  // bin was below its maximum
+  logic [NumHistograms-1:0]                record_adds;
+
+  always_comb begin
+    for (int h = 0; h < NumHistograms; h++) begin
+      record_adds[h] = bins_q[live_q][h][record_bin[h]] != BinMax;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_bank_q <= 1'b0;
+      update_bin_q  <= '0;
+      update_adds_q <= '0;
+    end else if (record_i) begin
+      update_bank_q <= live_q;
+      update_bin_q  <= record_bin;
+      update_adds_q <= record_adds;
+    end
+  end
+
+  // Bins the model holds and the update in flight has not written yet
+  function automatic logic [BinW-1:0] model_bin(int unsigned bank, int unsigned hist,
+                                                int unsigned bin);
+    logic waiting;
+    waiting = busy && update_bank_q == 1'(bank) && hist + 1 >= 32'(age_q) &&
+        update_bin_q[hist] == BinIndexW'(bin) && update_adds_q[hist];
+    return bins_q[bank][hist][bin] - BinW'(waiting);
+  endfunction
+
   // Bank content as the design holds it, a word without its valid bit reading zero
   logic       [NumBanks-1:0][Depth-1:0][RamW-1:0] ram_word;
   logic       [NumBanks-1:0][ RamW-1:0]           ram_rdata;
@@ -209,57 +174,43 @@ module gpf_hist_formal #(
     end
   end
 
-  // READS
-  // The value a read sees is taken from the model in its request cycle.
-  logic [1:0]           read_q;
-  logic [1:0][BinW-1:0] read_expect_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) read_q <= '0;
-    else read_q <= {read_q[0], read_req_i};
-  end
-
-  always_ff @(posedge clk_i) begin
-    read_expect_q[0] <= bins_q[!live_q][read_hist_i][read_bin_i];
-    read_expect_q[1] <= read_expect_q[0];
-  end
-
-  // SWAP HISTORY
+  // READS AND SWAP HISTORY
   // A record that follows an update at once keeps a waiting swap off for
   // another update. This needs RecordGap = NumHistograms + 1, and the bound
   // is then waived for the rest of that wait.
-  logic                    swap_q;
-  logic                    frozen_bank_q;
-  bank_bins_t              frozen_bins_q;  // design content of the frozen bank one cycle back
-  logic       [EventW-1:0] frozen_events_q;
-  widths_t                 frozen_widths_q;
-  logic       [  AgeW-1:0] wait_q;  // cycles pending_o has been high in a row
-  logic                    chained;
-  logic                    chained_q;  // a chained record met the waiting swap
+  logic       [     1:0]           read_q;
+  logic       [     1:0][BinW-1:0] read_expect_q;
+  logic                            swap_q;
+  logic                            frozen_bank_q;
+  bank_bins_t                      frozen_bins_q;  // design content of the frozen bank one cycle back
+  logic       [EventW-1:0]         frozen_events_q;
+  widths_t                         frozen_widths_q;
+  logic       [  AgeW-1:0]         wait_q;  // cycles pending_o has been high in a row
+  logic                            chained;
+  logic                            chained_q;  // a chained record met the waiting swap
 
-  assign chained = record && 32'(gap_q) == NumHistograms;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      swap_q    <= 1'b1;
-      wait_q    <= '0;
-      chained_q <= 1'b0;
-    end else begin
-      swap_q    <= swap;
-      chained_q <= pending && (chained_q || chained);
-      if (!pending) wait_q <= '0;
-      else if (wait_q != '1) wait_q <= wait_q + 1'b1;
-    end
-  end
+  assign read_q          = u_hist.u_checks.read_q;
+  assign read_expect_q   = u_hist.u_checks.read_expect_q;
+  assign swap_q          = u_hist.u_checks.swap_q;
+  assign frozen_events_q = u_hist.u_checks.events_prev_q;
+  assign frozen_widths_q = u_hist.u_checks.widths_prev_q;
+  assign wait_q          = u_hist.u_checks.wait_q;
+  assign chained         = u_hist.u_checks.chained;
+  assign chained_q       = u_hist.u_checks.chained_q;
 
   always_ff @(posedge clk_i) begin
-    frozen_bank_q   <= !u_hist.live_bank_q;
-    frozen_bins_q   <= design_bins[!u_hist.live_bank_q];
-    frozen_events_q <= frozen_events;
-    frozen_widths_q <= frozen_widths;
+    frozen_bank_q <= !u_hist.live_bank_q;
+    frozen_bins_q <= design_bins[!u_hist.live_bank_q];
   end
 
   // PROPERTIES
+  function automatic logic [SumW-1:0] hist_sum(bank_bins_t bank, int unsigned hist);
+    logic [SumW-1:0] sum;
+    sum = '0;
+    for (int k = 0; k < NumBins; k++) sum += SumW'(bank[hist][k]);
+    return sum;
+  endfunction
+
   always_comb begin
     if (rst_ni) begin
       // (1) every record adds one to one bin per histogram and to the count, in the live bank
@@ -288,12 +239,9 @@ module gpf_hist_formal #(
       // (3) the bins of each histogram sum to the event count while nothing saturated
       for (int b = 0; b < NumBanks; b++) begin
         for (int h = 0; h < NumHistograms; h++) begin
-          logic [SumW-1:0] sum;
-          sum = '0;
-          for (int k = 0; k < NumBins; k++) sum += SumW'(design_bins[b][h][k]);
           if (!lost_q[b] && !(busy && update_bank_q == 1'(b) && h + 1 >= 32'(age_q))) begin
-            assert (sum == SumW'(b == 32'(u_hist.live_bank_q) ? u_hist.live_events_q
-                                                               : u_hist.frozen_events_q));
+            assert (hist_sum(design_bins[b], h) == SumW'(b == 32'(u_hist.live_bank_q) ?
+                u_hist.live_events_q : u_hist.frozen_events_q));
           end
         end
       end
@@ -341,24 +289,28 @@ module gpf_hist_formal #(
       // the model's own sums
       for (int b = 0; b < NumBanks; b++) begin
         for (int h = 0; h < NumHistograms; h++) begin
-          logic [SumW-1:0] sum;
-          sum = '0;
-          for (int k = 0; k < NumBins; k++) sum += SumW'(bins_q[b][h][k]);
-          if (!lost_q[b]) assert (sum == SumW'(events_q[b]));
+          if (!lost_q[b]) assert (hist_sum(bins_q[b], h) == SumW'(events_q[b]));
+        end
+      end
+
+      // the checker's reads in flight and since the swap hold the model's frozen bins
+      for (int i = 0; i < 2; i++) begin
+        if (read_q[i] && u_hist.u_checks.read_kept_q[i]) begin
+          assert (read_expect_q[i] ==
+                  bins_q[!live_q][u_hist.u_checks.read_hist_q[i]][u_hist.u_checks.read_bin_q[i]]);
+        end
+      end
+      for (int h = 0; h < NumHistograms; h++) begin
+        for (int k = 0; k < NumBins; k++) begin
+          if (u_hist.u_checks.read_seen_q[h][k]) begin
+            assert (u_hist.u_checks.read_value_q[h][k] == bins_q[!live_q][h][k]);
+          end
         end
       end
     end
   end
 
   // REACHED CASES
-  logic [NumHistograms-1:0] bin_full;
-
-  always_comb begin
-    for (int h = 0; h < NumHistograms; h++) begin
-      bin_full[h] = bins_q[live_q][h][record_bin[h]] == BinMax;
-    end
-  end
-
   // The tight tasks cover only what the wider record spacing cannot reach
   if (RecordGap > NumHistograms + 1) begin : g_spaced
     always_comb begin
@@ -368,7 +320,7 @@ module gpf_hist_formal #(
         cover (swap && pending_q && 32'(wait_q) == NumHistograms);
         cover (swap_req_i && pending_q);
         cover (swap_req_i && pending_q && swap);
-        cover (record_i && bin_full != '0);
+        cover (record_i && record_adds != '1);
         cover (record_i && events_q[live_q] == EventMax);
         cover (read_req_i && swap);
         cover (read_q[1] && read_expect_q[1] == BinMax);

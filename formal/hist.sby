@@ -21,11 +21,11 @@ reach_tight: depth 12
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_ram_1r1w.sv gpf_hist.sv gpf_hist_formal.sv --top gpf_hist_formal
-eight: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_ram_1r1w.sv gpf_hist.sv gpf_hist_formal.sv --top gpf_hist_formal -G NumHistograms=8
-reach: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_ram_1r1w.sv gpf_hist.sv gpf_hist_formal.sv --top gpf_hist_formal
-tight: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_ram_1r1w.sv gpf_hist.sv gpf_hist_formal.sv --top gpf_hist_formal -G RecordGap=3
-reach_tight: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_ram_1r1w.sv gpf_hist.sv gpf_hist_formal.sv --top gpf_hist_formal -G RecordGap=3
+prove: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_ram_1r1w.sv gpf_hist.sv gpf_hist_checks.sv gpf_hist_formal.sv --top gpf_hist_formal
+eight: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_ram_1r1w.sv gpf_hist.sv gpf_hist_checks.sv gpf_hist_formal.sv --top gpf_hist_formal -G NumHistograms=8
+reach: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_ram_1r1w.sv gpf_hist.sv gpf_hist_checks.sv gpf_hist_formal.sv --top gpf_hist_formal
+tight: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_ram_1r1w.sv gpf_hist.sv gpf_hist_checks.sv gpf_hist_formal.sv --top gpf_hist_formal -G RecordGap=3
+reach_tight: read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_ram_1r1w.sv gpf_hist.sv gpf_hist_checks.sv gpf_hist_formal.sv --top gpf_hist_formal -G RecordGap=3
 prep -top gpf_hist_formal
 
 [files]
@@ -33,4 +33,5 @@ prep -top gpf_hist_formal
 ../rtl/include/gpf_assert.svh
 ../rtl/gpf_ram_1r1w.sv
 ../rtl/gpf_hist.sv
+../dv/tests/checks/gpf_hist_checks.sv
 gpf_hist_formal.sv
