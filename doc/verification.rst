@@ -744,14 +744,18 @@ The histogram proof (``formal/hist.sby``) runs the unit at 2 histograms of 4
 bins with small counts, beside a model of both banks in the harness, and
 ``hist_eight`` runs it at the 8 histograms of the instance. Both prove by
 induction at depth 2 that every record adds one to exactly one bin of every
-histogram in one bank, that the frozen bank does not change between swaps,
-that the bins of each histogram sum to the bank's event count, and that a
-waiting request is served within 9 cycles at full size. ``hist_tight`` proves
-the same at the closest record spacing that the unit takes, with the wait
-bound waived as listed under known issues. The tasks, depths and run times are
-in ``formal/README.rst``. The same properties run as concurrent assertions in
-every simulation of ``gpf_hist`` (``gpf_hist_checks``), and
-``test_assertion_faults`` shows each of them fire on a fault.
+histogram in one bank, that the frozen bank does not change between swaps, that
+the bins of each histogram sum to the bank's event count, and that the unit's
+``pending_o`` is high for at most 9 cycles in a row at full size, so a waiting
+request is served in the first cycle after the update it met.
+``HIST_STATUS.PENDING`` is ``pending_o`` ORed with the register block's request
+flop, so a read can give 1 for up to 10 cycles after the ``SWAP`` write.
+``hist_tight`` proves the same at the closest record spacing that the unit
+takes, with the wait bound waived as listed under known issues. The tasks,
+depths and run times are in ``formal/README.rst``. The same properties run as
+concurrent assertions in every simulation of ``gpf_hist``
+(``gpf_hist_checks``), and ``test_assertion_faults`` shows each of them fire on
+a fault.
 
 The histogram cover points of ``gpf_top_cover.sv`` are listed below with the
 case written for each.
@@ -1331,17 +1335,16 @@ while it elaborates the model, so no simulation can reach its points, and it
 leaves no logic in the netlist. This applies to ``crc_serial`` and
 ``crc_matrix`` of the framer (the CRC matrices) and to ``inv_reset``,
 ``lead_reset`` and ``flat_reset`` of the weight unit (the reset values of the
-reciprocal copy). Verilator places the points of a macro on the line of its call, so the
-rule works on line numbers. The report gives the number of excluded points per
-file.
+reciprocal copy). Verilator places the points of a macro on the line of its
+call, so the rule works on line numbers. The report gives the number of
+excluded points per file.
 
 Results
 ~~~~~~~
 
 The last run of ``make coverage`` (749 tests passed, in ``.ci/run`` at
-revision e0666fd) gave the
-figures below. A line point is a Verilator block, so the counts are blocks,
-not source lines.
+revision e0666fd) gave the figures below. A line point is a Verilator block,
+so the counts are blocks, not source lines.
 
 .. list-table::
    :header-rows: 1
@@ -1404,10 +1407,10 @@ We know of these limits of the measurement:
 Measured results
 ----------------
 
-The figures below are the detail of the results table of the README. The
-test, coverage, fault, proof and CI figures come from ``.ci/run`` at revision
-e0666fd, and the synthesis, gate-level and layout figures are in the layout
-notes with their revisions.
+The test, coverage, fault, proof and CI figures below come from ``.ci/run``
+at revision e0666fd. CI runs the tests once, on the coverage models, so their
+figures name ``make coverage``. The synthesis, gate-level and layout figures
+are in the layout notes with their revisions.
 
 .. list-table::
    :header-rows: 1
@@ -1421,14 +1424,14 @@ notes with their revisions.
      - At most 320 cycles, the same for every event
      - 256 on every event of both lanes in ``test_top_stream``,
        ``test_top_neutral``, ``test_top_puppi`` and ``test_top_pup``
-     - ``make test``
+     - ``make coverage``
    * - Throughput, full occupancy
      - 1,000 consecutive events accepted at the 48-cycle cadence with no input
        stall, one frame per cadence
      - 1,000 events, tready never low, one frame per 48 cycles on each lane,
        with every candidate class, in ``jet_full_occupancy_1000`` on all four
        lanes and in ``halo_full_occupancy_1000``
-     - ``make test``
+     - ``make coverage``
    * - Four lanes at full occupancy
      - The single instance's 1,000-event run on all four lanes, one frame per
        cadence on every lane, no input stall, latency 256 on the main and
@@ -1436,18 +1439,18 @@ notes with their revisions.
      - 1,000 events, tready never low, one frame per 48 cycles on each of the
        four lanes, headers at P + 256, P + 256, P + 364 and P + 381 on every
        event, 3,165 taus in all four decay modes (``jet_full_occupancy_1000``)
-     - ``make test``
+     - ``make coverage``
    * - Frames bit-exact against the model, CRC against zlib
      - Every frame
      - Every frame of both lanes in every top-level test
-     - ``make test``
+     - ``make coverage``
    * - Order and conservation
      - pt non-increasing with the stated tie-break, emitted + truncated +
        suppressed = built
      - Every frame of both lanes in every top-level test (NumPy lexsort on pt
        and id, the input index through the model), each lane with its own
        counts
-     - ``make test``
+     - ``make coverage``
    * - Backpressure past the output buffer
      - Whole event dropped, flagged and counted, never lost silently
      - ``long_stalls_drop_frames``, ``buffer_at_limit``,
@@ -1455,7 +1458,7 @@ notes with their revisions.
        and ``both_lanes_stall`` pass, and the cover points ``FrameDropped``,
        ``FrameFlaggedAfterDrop``, ``PupFrameDropped`` and
        ``PupFrameFlaggedAfterDrop`` are reached
-     - ``make test``, ``make coverage``
+     - ``make coverage``
    * - Corner cases of the requirements
      - Each one bit-exact
      - All pass: ties at the cut on both lanes (``truncation_ties``,
@@ -1464,7 +1467,7 @@ notes with their revisions.
        range (``pt_out_of_range``, ``neutral_pt_range``), truncated input
        (``truncated_each_link``), thresholds rewritten mid-run
        (``commit_mid_run``, ``pup_thresholds_commit_mid_run``)
-     - ``make test``
+     - ``make coverage``
    * - Reset
      - No port accepts a transfer while the logic behind it is in reset,
        reset in mid-traffic, an access in the first cycle after reset ends
@@ -1474,45 +1477,45 @@ notes with their revisions.
        ``random_initial_state`` and ``tau_reset_mid_traffic`` pass, and every
        top-level test fails on a link tready, any lane's ``tvalid`` or
        ``pready_o`` high while ``rst_ni`` is low
-     - ``make test``
+     - ``make coverage``
    * - PUPPI weight within 2/256 of float64
      - At least 99% of neutrals, every miss printed
      - 100% of 11,233 neutrals, every weight read at the weight unit's output
        (8,221 also in frames), no miss, and 100% of the 8,225 partially
        weighted neutrals (``puppi_accuracy``)
-     - ``make test``
+     - ``make coverage``
    * - PUPPI accuracy across the stated median (640 to 1,920) and RMS (256 to
        1,024) range
      - At least 99% of neutrals at each edge and the middle
      - 100% at all five settings, 2,449 neutrals each, no miss, and no miss
        among the 1,567 to 1,860 partially weighted per setting
        (``puppi_range_*``)
-     - ``make test``
+     - ``make coverage``
    * - PUPPI accuracy with a different median and RMS per eta band
      - At least 99% of neutrals
      - 100% of 1,345 neutrals in four bands (201 to 607 per band) and of the
        945 partially weighted, no miss in any band (``puppi_four_bands``)
-     - ``make test``
+     - ``make coverage``
    * - Jet lane header
      - One fixed cycle for every event, at most P + 384
      - P + 364 on every event with the lane ready, in ``test_top_jet`` and
        every top-level test
-     - ``make test``
+     - ``make coverage``
    * - Tau lane header
      - One fixed cycle for every event, at most P + 416
      - P + 381 on every event with the lane ready, in ``test_top_tau`` and
        every top-level test
-     - ``make test``
+     - ``make coverage``
    * - Jets against the textbook loop
      - Every generated event of the jet tests
      - The jets of every event of every top-level test match an independent
        NumPy seeded-cone loop
-     - ``make test``
+     - ``make coverage``
    * - Taus against an independent loop
      - Every generated event of the tau tests
      - The taus of every event of every top-level test match an independent
        NumPy loop (seeds in key order, then each tau over the whole event)
-     - ``make test``
+     - ``make coverage``
    * - HT and MHT accuracy
      - HT equal to the float64 sum, MHT within 1% or 2 LSB and its phi within
        2 LSB of float64 for at least 99% of events with MHT above 10 GeV,
@@ -1520,18 +1523,18 @@ notes with their revisions.
      - HT equal in 603 of 603 frames, 546 of 546 events with MHT above 10 GeV
        within both tolerances (100%), no miss, worst errors 0.51 LSB on MHT
        and 0.62 LSB on phi (``jet_accuracy``)
-     - ``make test``
+     - ``make coverage``
    * - Jet lane cases
      - Each case of the test plan bit-exact on all three lanes
      - All 16 cases of ``test_top_jet`` pass (the jet table without
        ``jet_register_map``), ``jet_random_initial_state`` from random initial
        state
-     - ``make test``
+     - ``make coverage``
    * - Tau lane cases
      - Each case of the test plan bit-exact on all four lanes
      - All 18 cases of the tau table pass, ``tau_random_initial_state`` from
        random initial state, and ``tau_register_map`` (``test_top_config``)
-     - ``make test``
+     - ``make coverage``
    * - Jet chain and jet framer proofs
      - The chain at 4 elements and 6 candidates: every valid candidate a
        seed, a member of exactly one jet or unclustered, joining the first
@@ -1561,7 +1564,7 @@ notes with their revisions.
      - The main stream suppresses 1 and the PUPPI stream 2 in the minimal
        event, both conserve, and so do ``CAND_*`` and ``PUP_CAND_*``
        (``pup_suppression_differs``)
-     - ``make test``
+     - ``make coverage``
    * - Halo exchange, single instance
      - Each case of the review (H1 to H4, H6) and of the test plan bit-exact
        on both lanes, with the output group and the ``HALO_`` counters
@@ -1574,14 +1577,14 @@ notes with their revisions.
        outside the region, phi wrap, one side switched in mid-run, the send
        rule and ``HALO_LATE``, random initial state, and reset in mid-traffic
        with accesses in the first cycle after it (``test_top_halo``)
-     - ``make test``
+     - ``make coverage``
    * - Halo exchange at full occupancy
      - 1,000 events with the exchange on both sides, no input stall, one
        frame per cadence on each lane, latency 256
      - 1,000 events, tready never low, one frame per 48 cycles on each lane,
        every header at phase 0 plus 256, every frame and the output group
        bit-exact (``halo_full_occupancy_1000``)
-     - ``make test``
+     - ``make coverage``
    * - Ring of three instances
      - Every frame of every instance bit-exact on both lanes, and the middle
        region's frame equal to the one with its whole halo on the links
@@ -1591,7 +1594,7 @@ notes with their revisions.
        39). The physics check compares 8
        of 18 crossings in each skew case and prints the 10 left out (2 with a
        store past capacity, 8 with a tie in dR squared)
-     - ``make test``
+     - ``make coverage``
    * - Two-ended store
      - No slot written twice in a cycle and no exchange object on a link
        slot, no link object lost, stored plus discarded equal to received
@@ -1600,7 +1603,7 @@ notes with their revisions.
        depth 2), every cover reached within 4 steps, and the same properties
        as concurrent SVA in a checker bound into every simulation of the
        unit, each shown to fire on a deliberate fault
-     - ``make formal`` (``store_slots``), ``make test``
+     - ``make formal`` (``store_slots``), ``make coverage``
    * - Sorter order and conservation, one frame per cadence
      - Proved at 4 slots and 6 inputs, and for the framer, each at a stated
        depth
@@ -1625,21 +1628,22 @@ notes with their revisions.
        seeds unit, the chain and the framer (31 checks, among them the four
        rules of the tau proof), and every one of them fires on a deliberate
        fault in a copy
-     - ``make formal``, ``make test``
+     - ``make formal``, ``make coverage``
    * - One-line RTL faults caught
      - 30 faults drawn across the units, half in control logic, each killed
        or proved equivalent, at most two waived
      - 124 faults, 61 in control logic, of which 112 killed, 10 proved
-       equivalent by eqy and 2 waived (M14, M31). The 14 newest (M118 to
-       M131) were drawn by the script from the lines that the histograms added
-       or changed, 8 of them in control logic: 13 are killed and M131 (the
-       reset value of the packer's vertex flag, read only with the slot flag
-       reset beside it) is proved equivalent. Before them, 23 rows (M95 to M117)
+       equivalent by eqy (M09, M23, M26, M30, M37, M43, M77, M78, M117 and
+       M131) and 2 waived (M14, M31). The 14 newest (M118 to M131) were drawn
+       by the script from the lines that the histograms added or changed, 8
+       of them in control logic. Of these, 13 are killed and M131 (the reset
+       value of the packer's vertex flag, read only with the slot flag reset
+       beside it) is proved equivalent. Before them, 23 rows (M95 to M117)
        were drawn by the script from the lines that the tau lane and the
-       resets added or changed, 13 of them in control logic: 22 are killed
-       and M117 (the reset value of a cone slice's store flag, read only with
-       the store strobe) is proved equivalent. Four reset values of the tau
-       units first survived, and the assertions ``MarkersInSlot``,
+       resets added or changed, 13 of them in control logic. Of these, 22 are
+       killed and M117 (the reset value of a cone slice's store flag, read
+       only with the store strobe) is proved equivalent. Four reset values of
+       the tau units first survived, and the assertions ``MarkersInSlot``,
        ``TakenOnlyValid`` and ``ReadBankFollowsWrite`` kill them
      - ``make mutants``
    * - Lint of the simulation and synthesis builds
@@ -1655,18 +1659,57 @@ notes with their revisions.
    * - Line and branch coverage
      - 90% of lines and branches, every exclusion with a reason (we hold 90%
        for each RTL file and 95% for the instance)
-     - As in the coverage results above. Every jet and tau unit is at 100%
-       line and branch
+     - As in the coverage results above. Every jet, tau and histogram unit
+       is at 100% line and branch
      - ``make coverage``
    * - Functional cover points
      - Every point of the test plan reached
-     - 207 of 207, among them the 20 histogram points, each lane's drop, dropped flag and truncation,
-       the two selections disagreeing both ways, every exchange case of the
-       test plan, the jet cases and the tau cases
+     - 207 of 207, among them each lane's drop, dropped flag and
+       truncation, the two selections disagreeing both ways, every exchange
+       case of the test plan, the jet cases, the tau cases and the histogram
+       points below
+     - ``make coverage``
+   * - Histogram cases against the model
+     - Each case of the test plan, every histogram read equal to the model's
+       frozen bank
+     - All 16 pytest items of ``test_top_hist.py`` pass. They are the first
+       11 cases of the histogram table, ``hist_random_initial_state`` from
+       random initial state and the 4 model-only runs of
+       ``test_hist_edges_on_model``. ``hist_register_map``
+       (``test_top_config``) passes too
+     - ``make coverage``
+   * - Frozen bank after every swap
+     - Equal to the model, the bins of each histogram summing to the event
+       count
+     - Equal and summing in the closing readout of every top-level test that
+       writes ``SWAP``
+     - ``make coverage``
+   * - Histograms of the 1,000-event run
+     - Read back at the end of the run, equal to the model
+     - ``jet_full_occupancy_1000`` passes with its closing readout equal to
+       the model, the frozen event count equal to ``EVENTS`` and every
+       histogram summing to it
+     - ``make coverage``
+   * - Histogram unit with saturated bins
+     - Every output equal to the unit's own reference in every cycle
+     - All 4 builds of ``test_hist`` pass (full size on the behavioural RAM
+       and on the macro model, three histograms of eight bins, and 4-bit bins
+       and event counts, where both saturate)
+     - ``make coverage``
+   * - Histogram proofs
+     - 2 histograms of 4 bins, each depth stated
+     - Proved by k-induction at depth 2 at 2 histograms (``hist_prove``), at
+       8 (``hist_eight``) and at the closest record spacing with the wait
+       bound waived (``hist_tight``), and the covers of ``hist_reach`` and
+       ``hist_reach_tight`` reached
+     - ``make formal``
+   * - Histogram cover points
+     - Every histogram point of the test plan reached
+     - 20 of 20, counted among the 207 above
      - ``make coverage``
    * - CI run time
      - About 30 minutes, about 10 for lint, test and elaboration, and at most
-       40 minutes with 4 jobs on 8 cores for the tau lane
+       40 minutes with 4 jobs on 8 cores
      - 64 min 15 s with ``JOBS=4`` on the eight cores of a machine on which
        four unit layouts, the synthesis of the instance and the gate-level run
        ran, on a clean clone with an empty HOME, at revision e0666fd
@@ -1750,29 +1793,34 @@ suite.
        shadow are stable over the whole stream by contract, so no legal input
        tells the two apart.
    * - Faults proved equivalent
-     - No test can catch six faults, and eqy proves each equal to the
-       original: M09, M23 (at the sorter's formal size), M26, M30, M37 and
-       M43. In M37 the absolute value of a cone distance tests ``<= 0`` in
-       place of ``< 0``, and the two branches agree at 0. In M43 the EM
-       subtraction tests ``pt >= pt_em`` in place of ``pt > pt_em``, and both
-       branches give 0 at equality.
+     - No test can catch ten faults, and eqy proves each equal to the
+       original. They are M09, M23 (at the sorter's formal size), M26, M30,
+       M37, M43, M77, M78, M117 and M131. In M37 the absolute value of a cone
+       distance tests ``<= 0`` in place of ``< 0``, and the two branches
+       agree at 0. In M43 the EM subtraction tests ``pt >= pt_em`` in place
+       of ``pt > pt_em``, and both branches give 0 at equality. M77 and M78
+       move the phi wrap and the sign test of the cone test at a value whose
+       magnitude is the same either way. M117 and M131 are described in
+       Measured results.
    * - Fault M56 written by hand
      - M56 sends band 3 to band 2's median and RMS in the weight unit.
        ``scripts/mutants.py`` has no operator for it, so it was written by
        hand together with ``puppi_four_bands``, the test it names, and not
        drawn. It counts among the rows and the killed faults of the table,
-       but toward neither the control nor the arithmetic target. It shows that the
-       four-band test tells the bands apart, not how well the suite catches
-       a drawn fault.
+       but toward neither the control nor the arithmetic target. It shows
+       that the four-band test tells the bands apart, not how well the suite
+       catches a drawn fault.
    * - CI run time
-     - The last ``.ci/run`` took 35 min 41 s with ``JOBS=4`` on eight cores
-       (Measured results), past the half hour aimed at and within the 40
-       minutes set for the tau lane. Its pytest session of 23 min 54 s misses
-       the ten minutes aimed at for lint, test and elaboration, and the tau
-       lane has not been timed on two cores. Earlier, a run of the exchange's
-       final RTL with ``JOBS=2``, held to two cores by ``taskset`` while
-       layouts ran on others, took 47 min 6 s. ``puppi_accuracy`` and the five ``puppi_range_*`` runs take about
-       19 minutes of worker time, and the ring test builds three instances in
+     - The last ``.ci/run`` took 64 min 15 s with ``JOBS=4`` on eight cores
+       at revision e0666fd, with four unit layouts, the synthesis and the
+       gate-level run beside it (Measured results). It misses both the half
+       hour aimed at and the 40 minutes asked for with 4 jobs on 8 cores, and
+       it was not repeated on an idle machine. Its pytest session of 38 min
+       4 s misses the ten minutes aimed at for lint, test and elaboration.
+       Earlier, a run of the exchange's final RTL with ``JOBS=2``, held to
+       two cores by ``taskset`` while layouts ran on others, took 47 min 6 s.
+       ``puppi_accuracy`` and the five ``puppi_range_*`` runs take about 19
+       minutes of worker time, and the ring test builds three instances in
        about 5 minutes. A machine with two cores of its own has not been
        timed.
    * - Accuracy at a small RMS
@@ -1780,7 +1828,7 @@ suite.
        specification. It is met at the reset PUPPI registers
        (``puppi_accuracy``) and at the middle and the four edges of the range
        (``puppi_range_*``), where none of the 2,449 neutrals of each run
-       misses 2/256 (``make test``). Below the range, alpha has a step of
+       misses 2/256 (``make coverage``). Below the range, alpha has a step of
        1/256, and divided by a small RMS it moves the weight by more: on
        random cones, 4 in 20,000 neutrals miss 2/256 at an RMS of 64 (0.25),
        21 at 32 and 26 at 16. At such an RMS few neutrals have a weight
@@ -1800,11 +1848,18 @@ suite.
        to 607 neutrals per band (241 in band 3). A median of 1920 is not
        tried in band 3, and each edge of the range appears in one band only.
    * - PUPPI cone slice above the cell budget
-     - Each ``gpf_puppi_cone`` slice synthesizes to 34,683 to 35,556 cells
-       (``make synth``) against the plan's 30,000. In an earlier run, at
-       about 34,800 cells per slice, the eight 512-entry reciprocal lookups
-       took about 4,800 of them. The slice is laid out whole and meets every
-       check.
+     - The four ``gpf_puppi_cone`` slices synthesize to 34,694 to 34,979
+       cells (``make synth`` at revision e0666fd), and the slice's layout
+       has 34,707 (``make pnr`` at ad9a3e4), against the architecture's
+       per-unit budget of about 30,000. In an earlier run, at about 34,800
+       cells per slice, the eight 512-entry reciprocal lookups took about
+       4,800 of them. The slice is laid out whole and meets every check.
+   * - Region store above the cell budget
+     - ``gpf_region_store`` synthesizes to 34,643 cells (``make synth`` at
+       revision e0666fd), and its layout has 38,400 (``make pnr`` at
+       acc34c2), against the architecture's per-unit budget of about
+       30,000. It is laid out whole and meets every check but the slew
+       limit (below).
    * - Time-zero clock edge in unit testbenches
      - With random initial values a unit testbench can see a clock edge at
        time 0 with ``rst_ni`` high. The linkers, the track claim and the link
@@ -1819,14 +1874,14 @@ suite.
        rule of parity 0. The flag rules compare against registered copies
        for this reason (``test_assertion_faults``). Outside a loop, ``$past``
        of a combinational expression reads the value before the edge, as a
-       registered copy does: every sampled-value function in ``rtl/`` was
+       registered copy does. Every sampled-value function in ``rtl/`` was
        compared with a registered copy in the unit tests of its unit and in
        ``test_top_backpressure``, and none sits in a loop. The design rules
        in the microarchitecture notes forbid one there, and no test reads
-       the source for it. When a testbench
-       writes an input in the same time step as a rising edge, as when a new
-       cocotb test starts the clock, ``$past`` gives the value before the
-       write while the flops take the new one.
+       the source for it. When a testbench writes an input in the same time
+       step as a rising edge, as when a new cocotb test starts the clock,
+       ``$past`` gives the value before the write while the flops take the
+       new one.
    * - Proofs at reduced sizes and assumed contracts
      - The track claim is proved at 4 objects, 8 track slots, 4-bit
        positions and events 12 or more cycles apart, with the dR limit held
@@ -1874,7 +1929,7 @@ suite.
    * - Thin hold margins
      - The synthesized instance holds +1.3 ps at BC on an ideal clock
        (``make synth``). After routing, the hold slack at BC is +0.7 ps in
-       the track link receiver, +2.7 ps in the weight unit, +3.2 ps in the
+       the track link receiver, +2.0 ps in the weight unit, +3.2 ps in the
        muon link receiver and +3.5 ps in the vertex unit (``make pnr``), each
        on a unit output timed against the neighbour clock. The register
        files have one typical view, so the macro paths of these margins are
@@ -1890,17 +1945,19 @@ suite.
        a path between units.
    * - Unit layouts at several revisions
      - Each unit's figures come from ``make pnr`` at the revision named in the
-       layout notes, from cae2dce to ed4b11f. A unit keeps them while its
+       layout notes, from 1df12f9 to e0666fd. A unit keeps them while its
        synthesized RTL, the SDC and its effective configuration are
        unchanged, which we checked by the git history of ``rtl/`` and by
        printing the flow variables of every unit before and after the flow
-       scripts were rewritten. Eight layouts ran with the earlier scripts and
-       were read again with the current ``scripts/pnr_report.py``. The
-       versions of the flow and its tools are not recorded.
+       scripts were rewritten. The layouts from cae2dce on were read again
+       with the current ``scripts/pnr_report.py``, and the three earlier ones
+       (1df12f9 and d087316) by the reader of their time, which made the same
+       checks. The versions of the flow and its tools are not recorded.
    * - Second instances share a layout
      - The hadronic and electromagnetic link receivers, the PUPPI framer (only
        its two tag constants differ), the second sorter and word store and the
-       plus side's exchange receive unit are not laid out on their own. The track and the muon link receivers are.
+       plus side's exchange receive unit are not laid out on their own. The
+       track and the muon link receivers are.
    * - Scripts above the aimed size
      - ``scripts/`` and the Tcl of ``syn/`` hold about 1,600 lines against the
        1,500 aimed at, of which the fault runner and the coverage reader take
@@ -1912,9 +1969,11 @@ suite.
        through the frames of ``pup_thresholds_commit_mid_run``.
    * - Gate level on the synthesized netlist
      - ``make gls`` runs the synthesized netlist of the whole instance with
-       zero delay, not the routed netlists of the units, for six events (five
-       checked and the first one locking) with the three lanes always ready
-       and no APB write. It runs outside CI.
+       zero delay, not the routed netlists of the units. The stream test
+       sends six events (the first one locking and five checked) with every
+       lane always ready and no APB write before its closing ``SWAP``. In
+       the run at revision e0666fd the frozen bank then held all 8 events
+       that the run started (``EVENTS``). It runs outside CI.
    * - No fanout limit
      - Neither the ASAP7 libraries nor the SDC set a maximum fanout, so the
        fanout check of ``make pnr`` has no limit to check and reports none.
@@ -1973,10 +2032,11 @@ suite.
        outside ``make synth``.
    * - Jet units over the plan's cell budget
      - The plan budgets about 16,000 cells for the jet chain and 7,000 for the
-       sums unit. The layouts give the figures of the README, over both.
-       Each element carries three stages of position and pt and its event's
-       settings. The project's own limit of about 30,000 cells per unit is
-       not a requirement.
+       sums unit. Their layouts have 27,386 and 8,443 cells (``make pnr``,
+       layout notes), over both. Each element carries three stages of
+       position and pt and its event's settings. Both stay under the
+       architecture's per-unit budget of about 30,000 cells, which is not a
+       requirement.
    * - Cone test proved in a task of its own
      - ``TakeInCone`` runs in simulation only, because the chain proof cuts
        the square registers and proves the cone test in ``jet_chain_cone``.
@@ -2060,12 +2120,10 @@ suite.
        hold and DRC at both corners but left 20 pins up to 3.7 ps over the
        320 ps slew limit at WC, all on one net of 21 loads, so ``make pnr``
        fails it. A second layout with a 10% slew margin in the repair was
-       started and did not finish in the time it had, and the configuration
-       was left without the margin.
-   * - CI timed only on a loaded machine
-     - The last ``.ci/run`` took 64 min 15 s with four layouts, the synthesis
-       and the gate-level run beside it, over the 40 minutes asked for with 4
-       jobs on 8 cores. It was not timed on an idle machine.
+       started and did not finish in the time it had. The margin is now in
+       the configuration (``GPF_SLEW_MARGIN_gpf_region_store``, the flow's
+       ``SLEW_MARGIN``), and a layout with it is running. Its figures will
+       be added to the layout notes.
    * - Framer layout after a change of the descriptor layout only
      - The class counts moved the descriptor bits that ``gpf_framer`` reads,
        and its generic synthesis then differs by 39 of 22,330 cells with the
@@ -2090,9 +2148,16 @@ suite.
        in the first cycle after an update (records 9 cycles apart, the least
        that the unit takes) keeps a waiting swap off for one more update, and
        such records in a row keep it off without limit. The instance gives
-       one record per event, 48 cycles apart, so a waiting request is served
-       within 9 cycles there. ``hist_tight`` and ``gpf_hist_checks`` waive the
-       wait bound for the rest of a wait that met such a record.
+       one record per event, 48 cycles apart, so there the unit's
+       ``pending_o`` is high for at most 9 cycles and ``HIST_STATUS.PENDING``,
+       which adds the register block's request flop, for at most 10.
+       ``hist_tight`` and ``gpf_hist_checks`` waive the wait bound for the
+       rest of a wait that met such a record.
+   * - Wait-bound waiver not run in simulation
+     - The waiver branch of ``gpf_hist_checks`` (records
+       ``NumHistograms + 1`` cycles apart) never runs in simulation, because
+       ``test_hist`` spaces records 48 and 49 cycles apart and the instance
+       48. It runs only in the ``hist_tight`` proof.
    * - Internal names in the sums test
      - ``test_jet_sums`` reads internal signals to show that the gain waits
        for free multiplier cycles, so it fails if they are renamed.
