@@ -52,31 +52,32 @@ histogram window.
 ## Measured results
 
 Each figure names the make target that measured it, and its revision and
-detail are in doc/verification.rst or syn/README.rst.
+detail are in doc/verification.rst or syn/README.rst. CI runs the tests once,
+on the coverage models, so the test figures name `make coverage`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, first input word to frame header | at most 320 cycles, same for every event | 256 on every event of both lanes | `make test` |
-| Throughput, full occupancy | 1,000 events at the 48-cycle cadence, no input stall | 1,000 events, tready never low, one frame per 48 cycles on each lane | `make test` (`jet_full_occupancy_1000`, `halo_full_occupancy_1000`) |
-| Frames bit-exact, CRC, order and conservation | every frame | every frame of both lanes in every top-level test | `make test` |
-| Backpressure past the output buffer | whole event dropped, flagged and counted | all pass on each lane alone and on both at once | `make test`, `make coverage` |
-| Corner cases of the requirements | each one bit-exact | all pass | `make test` |
-| Reset | no transfer in reset, an access in the first cycle after it | all pass | `make test` |
-| PUPPI weight within 2/256 of float64 | at least 99% of neutrals | 100% of 11,233 neutrals, no miss | `make test` (`puppi_accuracy`) |
-| PUPPI accuracy over the median and RMS range | at least 99% at each edge and the middle | 100% at all five settings, no miss | `make test` (`puppi_range_*`) |
-| PUPPI accuracy per eta band | at least 99% of neutrals | 100% of 1,345 neutrals in four bands | `make test` (`puppi_four_bands`) |
-| Jet and tau lane headers | one fixed cycle, at most P + 384 and P + 416 | P + 364 and P + 381 on every event | `make test` |
-| Jets and taus against independent loops | every generated event | every event of every top-level test | `make test` |
-| HT and MHT accuracy | HT exact, MHT within 1% or 2 LSB and phi within 2 LSB for 99% | HT equal in 603 of 603 frames, 546 of 546 within both tolerances | `make test` (`jet_accuracy`) |
-| Jet and tau lane cases | each case bit-exact | all 16 and all 18 pass | `make test` (`test_top_jet`, `test_top_tau`) |
+| Latency, first input word to frame header | at most 320 cycles, same for every event | 256 on every event of both lanes | `make coverage` |
+| Throughput, full occupancy | 1,000 events at the 48-cycle cadence, no input stall | 1,000 events, tready never low, one frame per 48 cycles on each lane | `make coverage` (`jet_full_occupancy_1000`, `halo_full_occupancy_1000`) |
+| Frames bit-exact, CRC, order and conservation | every frame | every frame of both lanes in every top-level test | `make coverage` |
+| Backpressure past the output buffer | whole event dropped, flagged and counted | all pass on each lane alone and on both at once | `make coverage` |
+| Corner cases of the requirements | each one bit-exact | all pass | `make coverage` |
+| Reset | no transfer in reset, an access in the first cycle after it | all pass | `make coverage` |
+| PUPPI weight within 2/256 of float64 | at least 99% of neutrals | 100% of 11,233 neutrals, no miss | `make coverage` (`puppi_accuracy`) |
+| PUPPI accuracy over the median and RMS range | at least 99% at each edge and the middle | 100% at all five settings, no miss | `make coverage` (`puppi_range_*`) |
+| PUPPI accuracy per eta band | at least 99% of neutrals | 100% of 1,345 neutrals in four bands | `make coverage` (`puppi_four_bands`) |
+| Jet and tau lane headers | one fixed cycle, at most P + 384 and P + 416 | P + 364 and P + 381 on every event | `make coverage` |
+| Jets and taus against independent loops | every generated event | every event of every top-level test | `make coverage` |
+| HT and MHT accuracy | HT exact, MHT within 1% or 2 LSB and phi within 2 LSB for 99% | HT equal in 603 of 603 frames, 546 of 546 within both tolerances | `make coverage` (`jet_accuracy`) |
+| Jet and tau lane cases | each case bit-exact | all 16 and all 18 pass | `make coverage` (`test_top_jet`, `test_top_tau`) |
 | Tau chain and tau framer proofs | stated sizes, each depth stated | `tau_bmc` bounded at depth 30, the other tasks pass | `make formal` |
-| Two streams suppress differently (review P1) | conservation on both frames and counters | main suppresses 1 and PUPPI 2, both conserve | `make test` (`pup_suppression_differs`) |
-| Halo exchange, single instance | each case bit-exact | all 13 pass | `make test` (`test_top_halo`) |
-| Halo exchange at full occupancy | 1,000 events, no stall, latency 256 | 1,000 events, tready never low, every header at P + 256 | `make test` (`halo_full_occupancy_1000`) |
-| Ring of three instances | every frame bit-exact, physics equal to the whole halo | all 5 pass | `make test` (`test_top_ring`) |
+| Two streams suppress differently (review P1) | conservation on both frames and counters | main suppresses 1 and PUPPI 2, both conserve | `make coverage` (`pup_suppression_differs`) |
+| Halo exchange, single instance | each case bit-exact | all 13 pass | `make coverage` (`test_top_halo`) |
+| Halo exchange at full occupancy | 1,000 events, no stall, latency 256 | 1,000 events, tready never low, every header at P + 256 | `make coverage` (`halo_full_occupancy_1000`) |
+| Ring of three instances | every frame bit-exact, physics equal to the whole halo | all 5 pass | `make coverage` (`test_top_ring`) |
 | Two-ended store | slot rules and conservation proved | proved unbounded at a capacity of 4 | `make formal` (`store_slots`) |
 | Sorter, framer, claim, commit, receiver, jet proofs | proved at small sizes, each depth stated | full proofs | `make formal` |
-| Proved properties as concurrent assertions | every property also run in Verilator | every property, each shown to fire on a fault | `make formal`, `make test` |
+| Proved properties as concurrent assertions | every property also run in Verilator | every property, each shown to fire on a fault | `make formal`, `make coverage` |
 | One-line RTL faults caught | 30 faults, half in control logic, each killed or proved equivalent, at most two waived | 124 faults, 112 killed, 10 equivalent, 2 waived (M14, M31) | `make mutants` |
 | Lint | Verilator `-Wall` and slang clean, Verible format | clean on both builds, two waivers with reasons | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
@@ -86,10 +87,10 @@ detail are in doc/verification.rst or syn/README.rst.
 | Synthesized instance, ideal clock | synthesized and timed | setup +986.0 ps (WC), hold +1.3 ps (BC), 466,679 cells | `make synth` |
 | Gate-level netlist | stream test passes, controls known after reset | both pass, the frozen bank after a swap equal to the model | `make gls` |
 | Layout, unit by unit | routed, no DRC, slack at least 0 at WC and BC | every unit, figures in syn/README.rst; the region store misses our own slew check | `make pnr BLOCK=<unit>` |
-| Histogram cases against the model | every case of the test plan | all 16 pass, and `hist_register_map` | `make test` (`test_top_hist`) |
-| Frozen bank after every swap | equal to the model, bins summing to the event count | equal and summing in every test that swaps | `make test` |
-| Histograms of the 1,000-event run | read back at its end, equal to the model | 1,003 events, equal, every histogram summing to 1,003 | `make test` (`jet_full_occupancy_1000`) |
-| Histogram unit with saturated bins | equal to its own reference | all 4 pass, bins and event counts saturating at 4 bits | `make test` (`test_hist`) |
+| Histogram cases against the model | every case of the test plan | all 16 pass, and `hist_register_map` | `make coverage` (`test_top_hist`) |
+| Frozen bank after every swap | equal to the model, bins summing to the event count | equal and summing in every test that swaps | `make coverage` |
+| Histograms of the 1,000-event run | read back at its end, equal to the model | equal, the frozen event count equal to `EVENTS`, every histogram summing to it | `make coverage` (`jet_full_occupancy_1000`) |
+| Histogram unit with saturated bins | equal to its own reference | all 4 pass, bins and event counts saturating at 4 bits | `make coverage` (`test_hist`) |
 | Histogram proof | 2 histograms of 4 bins, each depth stated | proved by induction at depth 2, also at 8 histograms and at the closest record spacing | `make formal` (`hist`) |
 | Lint and elaboration with the histograms | clean | clean | `make lint`, `make elab` |
 | Coverage with the histograms | 100% line per unit, 90% branch | 100% line and branch in `gpf_hist` | `make coverage` |
@@ -106,8 +107,8 @@ None of them corrupts data or hangs the block.
 - Paths between units are timed only against the SDC budgets.
 - Four units hold by less than 4 ps at BC after routing, and the register-file macros have one typical timing view, so their paths are not timed at the real corners.
 - `make pnr` does not check that the extracted network of a net reaches every pin of that net.
-- The cone slice and the region store are over the project's own budget of about 30,000 cells.
-- The jet chain (27,386 cells), jet sums (8,443) and tau units (12,920, 18,408 and 9,596) are over the plan's budgets.
+- The cone slice and the region store are over the architecture's per-unit budget of about 30,000 cells.
+- The jet chain (27,386 cells), jet sums (8,443) and tau units (12,920, 18,408 and 9,596) are over the architecture's budgets.
 - The exchange tracks take two more 64x64 register files.
 - The jet sums unit iterates its CORDIC in one stage, not pipelined.
 - The two-ended store is proved at a capacity of 4 only, and `tau_bmc` is bounded at depth 30.
@@ -126,7 +127,7 @@ make lint coverage elab mutants formal
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation and the synthesis build, then fails on any RTL or testbench SystemVerilog file that `verible-verilog-format` would change |
-| `make test` | Unit, top-level and model tests (cocotb on Verilator, pytest), assertions on |
+| `make coverage` | Unit, top-level and model tests (cocotb on Verilator, pytest), assertions on |
 | `make coverage` | The same tests once on coverage models, then line, branch and cover-point coverage per unit, failing under target |
 | `make elab` | Yosys reads the whole design and fails on any latch, loop, undriven or multiply driven net |
 | `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs its test, or proves it equivalent with eqy |
