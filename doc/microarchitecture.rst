@@ -583,8 +583,9 @@ cycles.
 
 The path from ``record_value_i`` to the RAM read address in cycle R is a
 4:1 shift of 8 bits, a compare with 31, the 2:1 select between the record and
-``bins_q`` and the 2:1 port multiplexer of the bank. The write cycle holds the RAM read, a 2:1 half select, the valid mask,
-one 32-bit increment and the merge into the write word.
+``bins_q`` and the 2:1 port multiplexer of the bank. The write cycle holds
+the RAM read, a 2:1 half select, the valid mask, one 32-bit increment and the
+merge into the write word.
 
 Swap
 ^^^^
