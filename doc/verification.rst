@@ -1342,8 +1342,8 @@ excluded points per file.
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` (749 tests passed, in ``.ci/run`` at
-revision e0666fd) gave the figures below. A line point is a Verilator block,
+The last run of ``make coverage`` (757 tests passed, in ``.ci/run`` at
+revision 37d05c0) gave the figures below. A line point is a Verilator block,
 so the counts are blocks, not source lines.
 
 .. list-table::
@@ -1408,7 +1408,7 @@ Measured results
 ----------------
 
 The test, coverage, fault, proof and CI figures below come from ``.ci/run``
-at revision e0666fd. CI runs the tests once, on the coverage models, so their
+at revision 37d05c0. CI runs the tests once, on the coverage models, so their
 figures name ``make coverage``. The synthesis, gate-level and layout figures
 are in the layout notes with their revisions.
 
@@ -1710,13 +1710,15 @@ are in the layout notes with their revisions.
    * - CI run time
      - About 30 minutes, about 10 for lint, test and elaboration, and at most
        40 minutes with 4 jobs on 8 cores
-     - 64 min 15 s with ``JOBS=4`` on the eight cores of a machine on which
-       four unit layouts, the synthesis of the instance and the gate-level run
-       ran, on a clean clone with an empty HOME, at revision e0666fd
-       (``make coverage`` 38 min 4 s of pytest for 749 tests, ``make formal``
-       beside the other targets with ``tau_bmc`` at 52 min 52 s). This misses
-       the 40 minutes asked for, and the run was not repeated on an idle
-       machine. Before the histograms, 35 min 41 s at revision
+     - 39 min 6 s with ``JOBS=4`` on an otherwise idle machine of eight
+       cores, on a clean clone with an empty HOME, at revision 37d05c0
+       (``make coverage`` 23 min 50 s of pytest for 757 tests, then
+       ``make mutants`` about 14 minutes, with ``make formal`` beside them and
+       ``tau_bmc`` at 33 min 47 s). This meets the 40 minutes and misses the
+       half hour aimed at. An earlier run with the histograms, at a revision
+       that was later committed again in other steps, took 64 min 15 s beside
+       four layouts, the synthesis and the gate-level run. Before the
+       histograms, 35 min 41 s at revision
        730736d (``make coverage`` 23 min 54 s of pytest for 635 tests,
        ``make formal`` beside the other targets with ``tau_bmc`` at 29 min
        36 s). Four fault rows of that run had moved lines (M61, M62, M76,
@@ -1738,9 +1740,7 @@ The later hardware work of the requirements follows the PUPPI candidate lane,
 one feature at a time: halo exchange between neighbouring instances, a
 seeded-cone jet and missing-HT stage on the serialized stream, a tau candidate
 builder, and per-region occupancy histograms readable over APB. All of them
-are built and measured. The region store's layout with the class counts
-misses our own slew check, and the CI run was timed only on a loaded
-machine.
+are built and measured.
 
 Known issues
 ------------
@@ -1811,12 +1811,12 @@ suite.
        that the four-band test tells the bands apart, not how well the suite
        catches a drawn fault.
    * - CI run time
-     - The last ``.ci/run`` took 64 min 15 s with ``JOBS=4`` on eight cores
-       at revision e0666fd, with four unit layouts, the synthesis and the
-       gate-level run beside it (Measured results). It misses both the half
-       hour aimed at and the 40 minutes asked for with 4 jobs on 8 cores, and
-       it was not repeated on an idle machine. Its pytest session of 38 min
-       4 s misses the ten minutes aimed at for lint, test and elaboration.
+     - The last ``.ci/run`` took 39 min 6 s with ``JOBS=4`` on an idle
+       machine of eight cores at revision 37d05c0 (Measured results). It
+       meets the 40 minutes asked for with 4 jobs on 8 cores and misses the
+       half hour aimed at. Its pytest session of 23 min 50 s misses the ten
+       minutes aimed at for lint, test and elaboration, and ``tau_bmc`` alone
+       takes 33 min 47 s of the run beside it.
        Earlier, a run of the exchange's final RTL with ``JOBS=2``, held to
        two cores by ``taskset`` while layouts ran on others, took 47 min 6 s.
        ``puppi_accuracy`` and the five ``puppi_range_*`` runs take about 19
@@ -1856,10 +1856,9 @@ suite.
        4,800 of them. The slice is laid out whole and meets every check.
    * - Region store above the cell budget
      - ``gpf_region_store`` synthesizes to 34,643 cells (``make synth`` at
-       revision e0666fd), and its layout has 38,400 (``make pnr`` at
-       acc34c2), against the architecture's per-unit budget of about
-       30,000. It is laid out whole and meets every check but the slew
-       limit (below).
+       revision e0666fd), and its layout has 38,394 (``make pnr`` at
+       9e4cbbd), against the architecture's per-unit budget of about
+       30,000. It is laid out whole and meets every check.
    * - Time-zero clock edge in unit testbenches
      - With random initial values a unit testbench can see a clock edge at
        time 0 with ``rst_ni`` high. The linkers, the track claim and the link
@@ -2115,15 +2114,6 @@ suite.
    * - Default tau limits are not sums of two squares
      - No slot can lie exactly on the reset values of ``signal_dr2`` (525)
        and ``iso_dr2`` (8404), so ``tau_cone_limits`` sets 625 and 4225.
-   * - Region store over the slew limit
-     - The layout of ``gpf_region_store`` with the class counts met setup,
-       hold and DRC at both corners but left 20 pins up to 3.7 ps over the
-       320 ps slew limit at WC, all on one net of 21 loads, so ``make pnr``
-       fails it. A second layout with a 10% slew margin in the repair was
-       started and did not finish in the time it had. The margin is now in
-       the configuration (``GPF_SLEW_MARGIN_gpf_region_store``, the flow's
-       ``SLEW_MARGIN``), and a layout with it is running. Its figures will
-       be added to the layout notes.
    * - Framer layout after a change of the descriptor layout only
      - The class counts moved the descriptor bits that ``gpf_framer`` reads,
        and its generic synthesis then differs by 39 of 22,330 cells with the

@@ -83,10 +83,10 @@ on the coverage models, so the test figures name `make coverage`.
 | Elaboration | no latch, loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
 | Line and branch coverage | 90% per RTL file, 95% for the instance | 100% line in every file, instance 99.80% branch | `make coverage` |
 | Functional cover points | every point of the test plan | 207 of 207 | `make coverage` |
-| CI run time | about 30 minutes, at most 40 with 4 jobs on 8 cores | 64 min 15 s beside four layouts, synthesis and the gate-level run (missed, not timed on an idle machine) | `.ci/run` |
+| CI run time | about 30 minutes, at most 40 with 4 jobs on 8 cores | 39 min 6 s on an idle machine (half hour missed) | `.ci/run` |
 | Synthesized instance, ideal clock | synthesized and timed | setup +986.0 ps (WC), hold +1.3 ps (BC), 466,679 cells | `make synth` |
 | Gate-level netlist | stream test passes, controls known after reset | both pass, the frozen bank after a swap equal to the model | `make gls` |
-| Layout, unit by unit | routed, no DRC, slack at least 0 at WC and BC | every unit, figures in syn/README.rst; the region store misses our own slew check | `make pnr BLOCK=<unit>` |
+| Layout, unit by unit | routed, no DRC, slack at least 0 at WC and BC | every unit meets them, figures in syn/README.rst | `make pnr BLOCK=<unit>` |
 | Histogram cases against the model | every case of the test plan | all 16 pass, and `hist_register_map` | `make coverage` (`test_top_hist`) |
 | Frozen bank after every swap | equal to the model, bins summing to the event count | equal and summing in every test that swaps | `make coverage` |
 | Histograms of the 1,000-event run | read back at its end, equal to the model | equal, the frozen event count equal to `EVENTS`, every histogram summing to it | `make coverage` (`jet_full_occupancy_1000`) |
@@ -101,9 +101,8 @@ on the coverage models, so the test figures name `make coverage`.
 The list holds the targets missed or met in part and the known weaknesses.
 None of them corrupts data or hangs the block.
 
-- Lint, test and elaboration take more than the ten minutes aimed at (38 min of pytest on a loaded machine).
-- The last CI run took 64 min 15 s beside four layouts, synthesis and the gate-level run, over the 40 minutes asked for, and CI was not timed on an idle machine or on two cores.
-- The region store's layout with the class counts meets setup, hold and DRC but leaves 20 pins up to 3.7 ps over the 320 ps slew limit at WC, and a second layout with a slew margin did not finish.
+- Lint, test and elaboration take more than the ten minutes aimed at (23 min 50 s of pytest), and CI takes 39 min 6 s, over the half hour aimed at, with `tau_bmc` alone at 33 min 47 s beside the tests.
+- CI was not timed on two cores.
 - Paths between units are timed only against the SDC budgets.
 - Four units hold by less than 4 ps at BC after routing, and the register-file macros have one typical timing view, so their paths are not timed at the real corners.
 - `make pnr` does not check that the extracted network of a net reaches every pin of that net.
