@@ -1400,9 +1400,9 @@ We know of these limits of the measurement:
 - The rule finds checker code by its text. Checker logic written outside the
   macros, the assertion statements and the ``SYNTHESIS`` and ``FORMAL`` regions
   counts as RTL.
-- The pytest session of the last run took 2,284 s of wall time with four
-  workers (``JOBS=4 .ci/run`` on a clean clone, on eight cores shared with
-  four unit layouts, the synthesis and the gate-level run).
+- The pytest session of the last run took 1,430 s of wall time with four
+  workers (``JOBS=4 .ci/run`` on a clean clone, on an otherwise idle machine
+  of eight cores, with ``make formal`` beside it).
 
 Measured results
 ----------------
@@ -1849,14 +1849,14 @@ suite.
        tried in band 3, and each edge of the range appears in one band only.
    * - PUPPI cone slice above the cell budget
      - The four ``gpf_puppi_cone`` slices synthesize to 34,694 to 34,979
-       cells (``make synth`` at revision e0666fd), and the slice's layout
+       cells (``make synth`` at revision ae93072), and the slice's layout
        has 34,707 (``make pnr`` at ad9a3e4), against the architecture's
        per-unit budget of about 30,000. In an earlier run, at about 34,800
        cells per slice, the eight 512-entry reciprocal lookups took about
        4,800 of them. The slice is laid out whole and meets every check.
    * - Region store above the cell budget
      - ``gpf_region_store`` synthesizes to 34,643 cells (``make synth`` at
-       revision e0666fd), and its layout has 38,394 (``make pnr`` at
+       revision ae93072), and its layout has 38,394 (``make pnr`` at
        9e4cbbd), against the architecture's per-unit budget of about
        30,000. It is laid out whole and meets every check.
    * - Time-zero clock edge in unit testbenches
@@ -1971,7 +1971,7 @@ suite.
        zero delay, not the routed netlists of the units. The stream test
        sends six events (the first one locking and five checked) with every
        lane always ready and no APB write before its closing ``SWAP``. In
-       the run at revision e0666fd the frozen bank then held all 8 events
+       the run at revision ae93072 the frozen bank then held all 8 events
        that the run started (``EVENTS``). It runs outside CI.
    * - No fanout limit
      - Neither the ASAP7 libraries nor the SDC set a maximum fanout, so the
