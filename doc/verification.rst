@@ -1944,7 +1944,7 @@ suite.
        a path between units.
    * - Unit layouts at several revisions
      - Each unit's figures come from ``make pnr`` at the revision named in the
-       layout notes, from 1df12f9 to e0666fd. A unit keeps them while its
+       layout notes, from 1df12f9 to ae93072. A unit keeps them while its
        synthesized RTL, the SDC and its effective configuration are
        unchanged, which we checked by the git history of ``rtl/`` and by
        printing the flow variables of every unit before and after the flow
