@@ -1599,11 +1599,303 @@ Note that the frozen bank never changes between swaps, so reads of it in any
 order give one consistent picture, with ``HIST_EVENTS`` and the frozen widths
 of ``HIST_STATUS``.
 
+Link capture and playback
+-------------------------
+
+For bring-up and in-system test, software can capture one chosen event as the
+four link ports delivered it, cycle by cycle, together with the four frames it
+produced, and read it back over APB. It can also load one cadence of port
+cycles per link and run the instance on it instead of its links, event after
+event. With the capture never armed and playback off, the instance gives
+exactly the frames, counters and timing that it gives without these features.
+
+Buffers
+~~~~~~~
+
+There are six buffers of 128 64-bit words. Each link has a link buffer of two
+banks of 48 words. Word ``p`` of bank ``b`` is at buffer word ``64b + p`` and
+holds the link port in one cycle: ``tdata`` and three flags, ``taken``
+(a beat was transferred), ``tuser`` and ``tlast``. One bank is therefore one
+cadence of the port, with phase ``p`` in word ``p``. Buffer words 48 to 63 and
+112 to 127 of a link buffer take data writes and read back what was written,
+but have no flags, which read as 0.
+
+The two frame buffers hold the frames of the captured event:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Words
+     - Frame
+   * - A
+     - 0 to 47
+     - main frame
+   * - A
+     - 64 to 83
+     - jet frame
+   * - B
+     - 0 to 47
+     - PUPPI frame
+   * - B
+     - 64 to 73
+     - tau frame
+
+Frame buffers are read-only. Buffer contents and flags are not reset. A word
+that has not been written since power-up reads an undefined value.
+
+Capture
+~~~~~~~
+
+Software writes ``CAPTURE_CTRL`` with a mode and ``ARM``. The mode,
+``CAPTURE_BX`` and ``CAPTURE_MASK`` are taken at the arm. An arm written in
+cycle ``C`` is refused with ``pslverr_o`` while ``BUSY`` reads 1. Otherwise
+``ARMED`` and ``BUSY`` read 1 from cycle ``C + 2``, and ``MARKED``, ``DONE``,
+``ABORTED``, ``LATE``, ``BANK``, ``LANDED``, ``DROPPED`` and the captured
+crossing number read 0.
+
+The port beat of cycle ``T`` is written to a link buffer in cycle ``T + 3``,
+when it is written at all. A word is written only for a port cycle in which
+the receivers take the link port, so a played cycle (see Playback) leaves its
+word as it was. Every other word keeps its content.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Mode
+     - Behaviour
+   * - 0, immediate
+     - Port cycles ``C + 1`` to ``C + 48`` go to words 0 to 47 of bank 0 of
+       every link, whatever the timer state. ``ARMED`` and ``BUSY`` read 0 and
+       ``DONE`` reads 1 from cycle ``C + 52``. No event is marked and no frame
+       is written
+   * - 1, next event
+     - The first event that carries the armed bit is marked
+   * - 2, crossing match
+     - The first event that carries the armed bit and whose expected crossing
+       number equals ``CAPTURE_BX`` is marked
+   * - 3, error
+     - The first event that carries the armed bit and has a link flag set
+       whose bit is set in ``CAPTURE_MASK`` is marked. Bit ``5n + f`` is flag
+       ``f`` of link ``n`` (0 ``bx_mismatch``, 1 ``truncated``, 2
+       ``overlong``, 3 ``missing``, 4 ``framing``)
+
+Modes 1 to 3 are the event modes. In them:
+
+- Every event whose phase 0 ``P`` has ``ARMED`` reading 1 in cycle ``P + 2``
+  carries the armed bit. With the arm in cycle ``C`` and no abort, these are
+  the events with ``P >= C``. Events start only while the timer is locked, so
+  an arm while the timer hunts waits for the event that confirms the lock.
+- The trace starts with phase 0 of the first event that carries the armed
+  bit. From there, phase ``p`` of the latest started event goes to bank
+  ``(k + p div 48) mod 2``, word ``p mod 48``, where ``k`` is that event's
+  number, so its own bank ``k mod 2`` gets phases 0 to 47 and the other bank
+  phases 48 to 95. A loss of lock does not stop the trace: it goes on in the
+  same way from the last started event until the next event starts.
+- The event at ``P`` is marked when it carries the armed bit, ``ARMED`` still
+  reads 1 in cycle ``P + 67``, and its trigger holds. The condition is
+  evaluated with the event's link flags as the descriptor holds them at the
+  swap. ``ARMED`` reads 0 and ``MARKED`` 1 from cycle ``P + 69``. The arm is
+  used up, so one arm marks at most one event.
+- The last word traced is phase 65 of the marked event, written in cycle
+  ``P + 68``. Bank ``k mod 2`` then holds phases 0 to 47 of the event, and
+  words 0 to 17 of the other bank hold phases 48 to 65. The receivers take
+  the event's beats up to phase 59, so the two banks together keep its whole
+  window.
+- ``BANK`` reads ``k mod 2`` and the captured crossing number the marked
+  event's expected crossing number, both from ``P + 69``.
+- ``LATE`` reads 1 from ``P + 69`` when, in phases 48 to 59 of the marked
+  event, a link receiver took an object beat into that event, kept or counted
+  in ``OVERFLOW``. An event that keeps the input contract never sets it. A
+  capture replays exactly only when ``LATE`` is 0.
+
+Each of the four framers hands the words of the marked event's frame to the
+capture as it forms them at its fixed decision time, whether the frame is
+then written to its output buffer or dropped. Each word is written to its
+frame buffer one cycle after it is formed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - Buffer words
+     - Written in cycles
+     - ``LANDED`` and ``DROPPED`` from
+   * - main
+     - A 0 to 47
+     - ``P + 254`` to ``P + 301``
+     - ``P + 302``
+   * - PUPPI
+     - B 0 to 47
+     - ``P + 254`` to ``P + 301``
+     - ``P + 302``
+   * - jet
+     - A 64 to 83
+     - ``P + 362`` to ``P + 381``
+     - ``P + 382``
+   * - tau
+     - B 64 to 73
+     - ``P + 379`` to ``P + 388``
+     - ``P + 389``
+
+``LANDED`` bits 0 to 3 are the main, PUPPI, jet and tau lanes, and so are the
+``DROPPED`` bits. A lane's ``DROPPED`` bit is 1 when its frame of the marked
+event was dropped at its output buffer. The capture ends at a fixed count
+after the mark and never waits for a frame: ``DONE`` reads 1 and ``BUSY`` 0
+from cycle ``P + 389``, and ``CAPTURES`` counts once. After the end no buffer
+word is written until the next arm. Events started before a loss of lock
+still give their frames, so a capture whose mark comes before a loss of lock
+lands all four frames.
+
+Abort
+~~~~~
+
+Writing ``ABORT`` in cycle ``C`` while ``BUSY`` reads 1 aborts the capture.
+``ARMED`` reads 0 and ``ABORTED`` 1 from cycle ``C + 2``, and no buffer word
+is written after cycle ``C + 1``. ``DONE`` stays 0 and ``CAPTURES`` does not
+count. ``BUSY`` reads 1 until cycle ``C + 322`` and 0 from ``C + 323``, so an
+arm is refused until then. This is the end count after the latest mark that
+the abort can follow, so no frame of an aborted capture ever lands in a later
+one. An abort while ``BUSY`` reads 0 has no effect. ``ABORT`` and ``ARM``
+written together make an abort, and the arm is ignored.
+
+An abort in cycle ``P + 67`` or earlier leaves the event at ``P`` unmarked.
+An abort in ``P + 68`` or later comes after its mark, so ``MARKED`` reads 1
+and ``BANK``, ``LATE`` and the crossing number are kept, but the frames
+formed after cycle ``C + 1`` are not written.
+
+Playback
+~~~~~~~~
+
+Software loads a bank of each link buffer over APB, selects it with
+``PLAYBACK_CTRL.BANK`` and sets ``ENABLE``. Playback then drives the
+receivers, in place of the link ports, in cadences of 48 cycles. In the port
+cycle of phase ``p`` of a played cadence the receivers see word ``p`` of the
+selected bank: ``tvalid`` is its ``taken`` flag, ``tuser`` and ``tlast`` its
+flags, and ``tdata`` its data. The link ports keep ``tready`` high, and every
+beat they transfer in a played cycle is discarded and counted in
+``PLAY_DISCARDED`` of its link. The halo exchange, the histograms and every
+lane treat played beats as link beats.
+
+``PLAYBACK_CTRL`` is sampled three cycles before the phase 0 of each cadence,
+so a write in cycle ``W`` applies to the cadences whose phase 0 is in cycle
+``W + 4`` or later:
+
+- Start, locked: when ``LOCKED`` reads 1 in cycle ``C + 1`` after the write of
+  ``ENABLE`` in cycle ``C``, the first played cadence starts at the first phase
+  0 of the timer's grid in cycle ``C + 4`` or later. The grid continues from
+  the phase 0 of the latest started event in steps of 48 cycles. That
+  cadence takes the crossing number that the timer expects there, the latest
+  started event's advanced by 6.
+- Start, unlocked: when ``LOCKED`` reads 0 in cycle ``C + 1``, playback starts
+  its own grid with phase 0 in cycle ``C + 4`` and takes the crossing number
+  of ``PLAYBACK_BX``. The timer hunts on the played beats as on link beats and
+  locks when some link has a header at word 0 and the crossing numbers
+  advance, which needs ``REWRITE``.
+- Each later cadence takes the crossing number of the one before advanced by
+  6. While playback runs, its grid is kept, and the timer's event starts do
+  not move it.
+- With ``REWRITE`` set, every played beat whose ``tuser`` flag is set carries
+  the cadence's crossing number in bits 11:0 of ``tdata``. Without it the
+  beats are played as they are stored, so an unlocked playback without
+  ``REWRITE`` never locks the timer.
+- A cadence is played whole: a disable, or another bank, applies from the
+  next cadence whose phase 0 is in cycle ``W + 4`` or later, and the
+  receivers take the link ports again from that phase 0.
+- ``PLAY_CADENCES`` counts every played cadence.
+
+``PLAYBACK_STATUS.SOURCE`` reads 1 in exactly the cycles in which the
+receivers take played words. ``ON`` reads 1 in cycle ``t`` when ``ENABLE``
+reads 1 in ``t``, or when ``t`` lies in ``Q - 3`` to ``Q + 47`` for a played
+cadence with phase 0 ``Q``. ``BANK`` and the crossing number of
+``PLAYBACK_STATUS`` are those of the latest cadence whose phase 0 has been
+played, from that phase 0 on, and 0 after reset.
+
+A capture in an event mode during playback marks events as usual and
+captures their frames. Its trace leaves the words of played cycles as they
+were. An immediate capture likewise writes only the words of its port cycles
+that were not played.
+
+Software must not enable playback on a bank it has not loaded. The receivers
+then see whatever the bank holds, which they flag and count, and nothing
+hangs.
+
+Buffer access
+~~~~~~~~~~~~~
+
+``SPY_ADDR`` selects a buffer (0 to 3 link ``n``, 4 frame buffer A, 5 frame
+buffer B), a word and a half. Each accepted access of ``SPY_DATA`` moves on
+by one half: from the low half (bits 31:0) of a word to its high half (bits
+63:32), and from the high half to the low half of the next word, after word
+127 to word 0. A refused access leaves the address as it was.
+
+A read of ``SPY_DATA`` returns the addressed half of the word as the buffer
+holds it in the third cycle of the read's access phase. A word written in
+that cycle reads its old value. A read has five wait states: ``pready_o`` is
+low in the first five cycles of its access phase and high in the sixth,
+which returns the data. A read of the low half of a link buffer word also
+loads ``SPY_FLAGS`` with the word's flags.
+
+A write of the low half of a link buffer word is held. The write of its high
+half stores the held low half, the written high half and the flags of
+``SPY_FLAGS`` as one word, at the rising edge that ends its access phase.
+Writes have no wait states.
+
+These accesses are refused with ``pslverr_o``, have no wait state, no effect
+on the buffers or the address, and count in ``APB_ERRORS``:
+
+- a read of a link buffer while ``PLAYBACK_STATUS.ON`` reads 1, because
+  playback owns the read port,
+- a write of either half of a link buffer word while ``ON`` or
+  ``CAPTURE_STATUS.ARMED`` reads 1, because the trace owns the write port,
+- a write to a frame buffer,
+- a write of ``SPY_ADDR`` with a buffer number of 6 or 7,
+- an ``ARM`` while ``BUSY`` reads 1.
+
+A refused write leaves the held low half unchanged.
+
+Software sequences
+~~~~~~~~~~~~~~~~~~
+
+To load and start playback:
+
+1. Wait until ``ON`` and ``ARMED`` read 0.
+2. Write ``SPY_ADDR`` with the link, word ``64b`` and the low half.
+3. For each of the 48 words, write ``SPY_FLAGS``, then ``SPY_DATA`` twice,
+   low half first.
+4. Repeat for the other links.
+5. Write ``PLAYBACK_BX`` when the timer is not locked, then ``PLAYBACK_CTRL``
+   with ``BANK`` = ``b``, ``REWRITE`` as needed and ``ENABLE``.
+
+To capture and read back:
+
+1. Wait until ``BUSY`` reads 0.
+2. Write ``CAPTURE_BX`` or ``CAPTURE_MASK`` for the crossing and error modes.
+3. Write ``CAPTURE_CTRL`` with the mode and ``ARM``.
+4. Poll ``CAPTURE_STATUS`` until ``DONE`` reads 1.
+5. Read the link buffers through ``SPY_ADDR`` and ``SPY_DATA``, taking each
+   word's flags from ``SPY_FLAGS`` after its low half, and the frame buffers.
+   ``BANK`` tells which bank holds phase 0.
+
+To capture and then replay, capture as above with ``LATE`` reading 0, select
+the captured bank ``BANK`` and start playback. Every played cadence then
+repeats the captured event, with crossing numbers advancing when ``REWRITE``
+is set. The replay is exact only for a capture with ``LATE`` 0.
+
+Reset
+~~~~~
+
+Reset disarms the capture, stops playback at once and clears every status
+field. The buffers and their flags keep their content, so playback after
+reset needs a load first, or knowledge of what was loaded before.
+
 Registers
 ---------
 
 The APB port has no wait states, except for reads of ``HIST_WINDOW``, which
-have two (see Occupancy histograms). ``pready_o`` is high in every other
+have two (see Occupancy histograms), and accepted reads of ``SPY_DATA``, which
+have five (see Link capture and playback). ``pready_o`` is high in every other
 access phase after reset. A read returns the register in that cycle. A write takes effect at
 the rising edge that ends the access phase, on the bytes whose ``pstrb_i`` bit
 is set. Bits not listed read as zero and ignore writes.
@@ -1613,7 +1905,8 @@ when:
 
 - the address is not mapped (reads return zero),
 - a read-only register or ``HIST_WINDOW`` is written,
-- a configuration register or ``COMMIT`` is written while ``COMMIT_BUSY`` is 1.
+- a configuration register or ``COMMIT`` is written while ``COMMIT_BUSY`` is 1,
+- a capture or buffer access is refused as Link capture and playback states.
 
 Configuration registers are the S registers of the map, those of the PUPPI
 stream included.
@@ -1710,7 +2003,7 @@ Configuration registers are marked S (shadow).
    * - 0x004
      - ``VERSION``
      - RO
-     - 31:0 0x00010500
+     - 31:0 0x00010600
    * - 0x008
      - ``CTRL``
      - RW
@@ -1901,6 +2194,51 @@ Configuration registers are marked S (shadow).
      - ``HIST_WINDOW``
      - RO
      - 31:0 bin b of histogram h of the frozen bank, h = 0 to 7, b = 0 to 31
+   * - 0x800
+     - ``CAPTURE_CTRL``
+     - RW
+     - 0: ``ARM``, write 1 to arm, reads 0; 1: ``ABORT``, write 1 to abort,
+       reads 0; 5:4 ``MODE``, 1
+   * - 0x804
+     - ``CAPTURE_BX``
+     - RW
+     - 11:0 crossing number of the crossing match mode, 0
+   * - 0x808
+     - ``CAPTURE_MASK``
+     - RW
+     - 19:0 link flags of the error mode, bit 5n + f, 0xFFFFF
+   * - 0x80C
+     - ``CAPTURE_STATUS``
+     - RO
+     - 0: ``ARMED``; 1: ``MARKED``; 2: ``DONE``; 3: ``BUSY``; 4: ``ABORTED``;
+       5: ``LATE``; 6: ``BANK``; 9:8 ``MODE`` of the latest arm; 15:12
+       ``LANDED`` (main, PUPPI, jet, tau); 19:16 ``DROPPED``; 31:20 crossing
+       number of the marked event; all 0
+   * - 0x810
+     - ``PLAYBACK_CTRL``
+     - RW
+     - 0: ``ENABLE``, 0; 1: ``BANK``, 0; 2: ``REWRITE``, 0
+   * - 0x814
+     - ``PLAYBACK_BX``
+     - RW
+     - 11:0 crossing number of the first cadence of an unlocked start, 0
+   * - 0x818
+     - ``PLAYBACK_STATUS``
+     - RO
+     - 0: ``ON``; 1: ``SOURCE``; 2: ``BANK`` of the latest played cadence;
+       27:16 its crossing number; all 0
+   * - 0x820
+     - ``SPY_ADDR``
+     - RW
+     - 0: ``HALF``; 7:1 ``WORD``; 10:8 ``BUFFER``; all 0
+   * - 0x824
+     - ``SPY_DATA``
+     - RW
+     - 31:0 the addressed half of a buffer word
+   * - 0x828
+     - ``SPY_FLAGS``
+     - RW
+     - 0: ``TAKEN``; 1: ``TUSER``; 2: ``TLAST``; all 0
 
 Per-link counters, at ``0x200 + 0x40n`` plus:
 
@@ -2045,6 +2383,15 @@ Event counters, at ``0x300`` plus:
    * - 0x84
      - ``TAU_LOST_SEEDS``
      - sum of the tau stage's lost-seed counts
+   * - 0x88
+     - ``CAPTURES``
+     - captures that ended with ``DONE``, immediate ones included
+   * - 0x8C
+     - ``PLAY_CADENCES``
+     - played cadences
+   * - 0x90 + 4n
+     - ``PLAY_DISCARDED[n]``
+     - beats transferred on link n in played cycles, n = 0 to 3
 
 Where requests meet
 -------------------
@@ -2170,3 +2517,46 @@ Where requests meet
    * - Window read whose access phase is under way when ``rst_ni`` rises
      - The read is made from the first cycle after reset and has three wait
        states. It returns zero, because both banks are empty
+   * - ``ARM`` in cycle ``C`` and an event at phase 0 ``P``
+     - The event carries the armed bit when ``C <= P``
+   * - The swap of the event before the first armed one, at phase 19 of the
+       first armed event
+     - No mark. That event does not carry the armed bit
+   * - ``ABORT`` in cycle ``C`` and the mark of the event at ``P``
+     - ``C <= P + 67``: no event is marked. ``C >= P + 68``: ``MARKED``
+       reads 1, and no word is written after ``C + 1``
+   * - ``ARM`` while ``BUSY`` reads 1, ``ABORT`` included
+     - Refused with ``pslverr_o`` and counted. Mode and status unchanged
+   * - ``ARM`` and ``ABORT`` in one write
+     - An abort. No error
+   * - ``ABORT`` while ``BUSY`` reads 0
+     - No effect
+   * - Loss of lock after the mark
+     - The frames of the marked event land, and the capture ends at
+       ``P + 389``
+   * - A link buffer read whose third access cycle meets a trace write of the
+       same word
+     - The read returns the old word
+   * - A frame buffer read whose third access cycle meets a frame write of the
+       same word
+     - The read returns the old word
+   * - Link buffer write while ``ARMED`` or ``ON`` reads 1
+     - Refused with ``pslverr_o`` and counted
+   * - Link buffer read while ``ON`` reads 1
+     - Refused with ``pslverr_o`` and counted
+   * - ``PLAYBACK_CTRL`` written in cycle ``W`` and a cadence at phase 0 ``Q``
+     - The write applies to that cadence when ``Q >= W + 4``
+   * - ``ENABLE`` written while the timer is locked, less than 4 cycles before
+       a phase 0
+     - Playback starts at the phase 0 after that one
+   * - An event mode capture during playback
+     - Events are marked and their frames captured. Played cycles leave the
+       link buffers as they were
+   * - ``CNT_CLEAR`` and an increment of ``CAPTURES``, ``PLAY_CADENCES`` or
+       ``PLAY_DISCARDED``
+     - The counter holds the increment
+   * - Reset during a capture or playback
+     - Disarmed, playback off, every status field 0, buffers and flags kept
+   * - ``SPY_DATA`` read whose access phase is under way when ``rst_ni`` rises
+     - The read is made from the first cycle after reset and has six wait
+       states

@@ -349,6 +349,7 @@ package gpf_pkg;
     link_flags_t [NumLinks-1:0] flags;
     logic                       vtx_missing;
     logic                       commit;
+    logic                       capture;      // capture mark, set at the swap
     logic [1:0]                 set;
     logic [CountW-1:0]          built;
     logic [CountW-1:0]          suppressed;
@@ -537,6 +538,7 @@ package gpf_pkg;
     logic                       vtx_missing;
     logic [NumSides-1:0]        halo;         // exchange flags of the frame
     logic                       commit;       // carries the commit token
+    logic                       capture;      // carries the capture mark
     logic                       written;      // PUPPI frame written, not dropped
     logic [CountW-1:0]          emitted;      // PUPPI emitted count
   } tap_evt_t;
@@ -740,6 +742,135 @@ package gpf_pkg;
     logic [TauNumW-1:0] isolated;
     logic [CountW-1:0]  lost_seeds;
   } tau_cnt_t;
+
+  // LINK CAPTURE AND PLAYBACK
+  // Port cycles count from phase 0 of the marked or played event, event
+  // cycles from its evt_start, two cycles later.
+  localparam int unsigned SpyDepth = 128;  // words of one buffer macro
+  localparam int unsigned SpyAddrW = 7;
+  localparam int unsigned SpyBankStride = 64;  // link bank b, word p at 64b + p
+  localparam int unsigned SpyFrameSecond = 64;  // jet frame in A, tau frame in B
+  localparam int unsigned SpyMaskW = 20;  // link n, flag f at bit 5n + f
+  localparam int unsigned SpyFrameIndexW = 6;
+  localparam int unsigned SpyTraceDelay = 3;  // port beat of cycle T written in T + 3
+  localparam int unsigned SpyMarkCycle = 66;  // mark on the descriptor, port P + 68
+  localparam int unsigned SpyEndCycle = 387;  // DONE from port P + 389
+  localparam int unsigned SpyAbortBusy = 323;  // BUSY reads 0 from C + 323 after an abort at C
+  localparam int unsigned SpyImmediateWords = 48;
+  localparam int unsigned SpyReadWaits = 5;  // wait states of an accepted SPY_DATA read
+  localparam int unsigned SpyPlayLead = 4;  // a PLAYBACK_CTRL write at W applies from phase 0 W + 4
+  localparam int unsigned NumSpyLanes = 4;
+  localparam int unsigned SpyLaneMain = 0;
+  localparam int unsigned SpyLanePup = 1;
+  localparam int unsigned SpyLaneJet = 2;
+  localparam int unsigned SpyLaneTau = 3;
+
+  typedef enum logic [1:0] {
+    SpyModeImmediate = 2'd0,
+    SpyModeNext      = 2'd1,
+    SpyModeCrossing  = 2'd2,
+    SpyModeError     = 2'd3
+  } spy_mode_e;
+
+  typedef enum logic [2:0] {
+    SpyBufLink0  = 3'd0,
+    SpyBufLink1  = 3'd1,
+    SpyBufLink2  = 3'd2,
+    SpyBufLink3  = 3'd3,
+    SpyBufFrameA = 3'd4,
+    SpyBufFrameB = 3'd5
+  } spy_buffer_e;
+
+  // Port beat flags of a link word, kept in flops beside the macro
+  typedef struct packed {
+    logic last;
+    logic user;
+    logic taken;
+  } spy_flags_t;
+
+  // Link port beat as the receiver's stage B holds it
+  typedef struct packed {
+    spy_flags_t       flags;
+    logic [WordW-1:0] data;
+  } spy_beat_t;
+
+  // Frame word as a framer forms it, written or dropped
+  typedef struct packed {
+    logic                      valid;
+    logic                      written;  // frame written to its output buffer
+    logic [SpyFrameIndexW-1:0] index;
+    logic [WordW-1:0]          word;
+  } spy_frame_t;
+
+  // Trigger of the armed capture, to the region store
+  typedef struct packed {
+    logic                live;  // event mode armed, not marked
+    spy_mode_e           mode;
+    logic [BxW-1:0]      bx;
+    logic [SpyMaskW-1:0] mask;
+  } spy_trigger_t;
+
+  // Mark made at the swap, with the event it marks
+  typedef struct packed {
+    logic           valid;
+    logic           parity;
+    logic [BxW-1:0] bx;
+  } spy_mark_t;
+
+  // Register values and strobes, from the register block
+  typedef struct packed {
+    logic                arm;           // strobes, stop is the abort
+    logic                stop;
+    spy_mode_e           mode;          // registers
+    logic [BxW-1:0]      bx;
+    logic [SpyMaskW-1:0] mask;
+    logic                play_enable;
+    logic                play_bank;
+    logic                play_rewrite;
+    logic [BxW-1:0]      play_bx;
+  } spy_ctrl_t;
+
+  // Accepted SPY_DATA access, from the register block
+  typedef struct packed {
+    logic                read;
+    logic                write;
+    spy_buffer_e         buffer;
+    logic [SpyAddrW-1:0] word;
+    logic                half;
+    logic [31:0]         data;
+    spy_flags_t          flags;
+  } spy_access_t;
+
+  // Read data, SpyReadWaits cycles after the access
+  typedef struct packed {
+    logic        valid;
+    logic [31:0] data;
+    spy_flags_t  flags;
+  } spy_read_t;
+
+  typedef struct packed {
+    logic [BxW-1:0]         play_bx;
+    logic                   play_bank;
+    logic                   play_source;
+    logic                   play_on;
+    logic [BxW-1:0]         bx;
+    logic [NumSpyLanes-1:0] dropped;
+    logic [NumSpyLanes-1:0] landed;
+    spy_mode_e              mode;
+    logic                   bank;
+    logic                   late;
+    logic                   aborted;
+    logic                   busy;
+    logic                   done;
+    logic                   marked;
+    logic                   armed;
+  } spy_status_t;
+
+  typedef struct packed {
+    logic                captured;
+    logic                played;
+    logic [NumLinks-1:0] discarded;
+  } spy_cnt_t;
 
   // LOCATED OBJECTS
   // Link object after the region test, as the regionizer hands it to the stores
