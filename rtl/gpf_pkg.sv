@@ -872,6 +872,26 @@ package gpf_pkg;
     logic [NumLinks-1:0] discarded;
   } spy_cnt_t;
 
+  // Link buffer controls, from gpf_spy to each gpf_spy_link
+  typedef struct packed {
+    logic                trace_write;  // registered stage-B beat of the previous cycle
+    logic                apb_write;
+    logic [SpyAddrW-1:0] write_word;
+    logic [WordW-1:0]    apb_data;
+    spy_flags_t          apb_flags;
+    logic                play_read;    // word played two cycles later
+    logic                apb_read;
+    logic [SpyAddrW-1:0] read_word;
+    logic                rewrite;      // both for the read of the previous cycle
+    logic [BxW-1:0]      play_bx;
+  } spy_link_ctrl_t;
+
+  // Link buffer word of an access read, the cycle after the RAM returns it
+  typedef struct packed {
+    spy_flags_t       flags;
+    logic [WordW-1:0] data;
+  } spy_link_read_t;
+
   // LOCATED OBJECTS
   // Link object after the region test, as the regionizer hands it to the stores
   typedef struct packed {
