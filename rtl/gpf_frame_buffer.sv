@@ -23,7 +23,9 @@ module gpf_frame_buffer #(
     output logic [gpf_pkg::WordW-1:0] tdata_o,
     output logic                      tvalid_o,
     input  logic                      tready_i,
-    output logic                      tlast_o
+    output logic                      tlast_o,
+
+    output gpf_pkg::spy_frame_t form_o  // word formed in the cycle, written or dropped
 );
 
   import gpf_pkg::WordW;
@@ -38,6 +40,7 @@ module gpf_frame_buffer #(
   localparam logic [WordIndexW-1:0] LastWord = WordIndexW'(FrameWords - 1);
 
   `GPF_ASSERT_INIT(FrameFits, FrameWords >= 3 && WordIndexW == $clog2(FrameWords))
+  `GPF_ASSERT_INIT(IndexFits, WordIndexW <= gpf_pkg::SpyFrameIndexW)
 
   // DECISION
   logic [BacklogW-1:0] backlog_q;  // words of written frames not yet transferred
@@ -100,6 +103,12 @@ module gpf_frame_buffer #(
     else if (seq_end) buf_wdata = trailer;
     else buf_wdata = word_i;
   end
+
+  // FORMED WORD
+  assign form_o.valid   = start_i || seq_q;
+  assign form_o.written = start_i ? write_ok : write_q;
+  assign form_o.index   = start_i ? '0 : gpf_pkg::SpyFrameIndexW'(word_q);
+  assign form_o.word    = buf_wdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -295,6 +304,7 @@ module gpf_frame_buffer #(
   `GPF_ASSERT(SequenceWord, !seq_q || (word_q != '0 && word_q <= LastWord))
   `GPF_ASSERT(WriteWhole, !buf_we || start_i == (unwritten_words == '0))
   `GPF_ASSERT(DecideOnFrameEnd, !start_i || unwritten_words == '0)
+  `GPF_ASSERT(FormedIsWritten, buf_we == (form_o.valid && form_o.written))
 
   // Bookkeeping
   `GPF_ASSERT(AddressRange, int'(buf_waddr_q) < BufferWords && int'(buf_raddr_q) < BufferWords)

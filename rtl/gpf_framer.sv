@@ -1,13 +1,19 @@
 // Frame builder with CRC, two-frame output buffer and output lane.
 `include "gpf_assert.svh"
 
-module gpf_framer #(
+module gpf_framer
+  import gpf_pkg::*;
+#(
+    // These hide the package constants of the same names, so a package value
+    // is named in full where it is meant.
+    /* verilator lint_off VARHIDDEN */
     parameter int unsigned FrameWords = gpf_pkg::FrameWords,
-    parameter int unsigned Slots = gpf_pkg::NumSlots,
     parameter int unsigned CountW = gpf_pkg::CountW,
-    parameter int unsigned ReadLatency = 2,  // word_read_o to word_i
     parameter logic [7:0] HeaderTag = gpf_pkg::HeaderTag,
     parameter logic [7:0] TrailerTag = gpf_pkg::TrailerTag,
+    /* verilator lint_on VARHIDDEN */
+    parameter int unsigned Slots = NumSlots,
+    parameter int unsigned ReadLatency = 2,  // word_read_o to word_i
     parameter bit TapEnable = 1'b0,
     // The header is written three cycles before it is on the lane: write,
     // buffer read and output register.
@@ -17,49 +23,41 @@ module gpf_framer #(
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                     drain_first_i,
-    input logic                                     drain_active_i,
-    input logic                                     drain_valid_i,
-    input logic               [gpf_pkg::IndexW-1:0] drain_index_i,
-    input logic               [         CountW-1:0] drain_kept_i,
-    input logic               [         CountW-1:0] drain_truncated_i,
-    input logic                                     desc_valid_i,
+    input logic                            drain_first_i,
+    input logic                            drain_active_i,
+    input logic                            drain_valid_i,
+    input logic      [         IndexW-1:0] drain_index_i,
+    input logic      [         CountW-1:0] drain_kept_i,
+    input logic      [         CountW-1:0] drain_truncated_i,
+    input logic                            desc_valid_i,
     // Each stream brings its own suppressed count on suppressed_i.
     /* verilator lint_off UNUSEDSIGNAL */
-    input gpf_pkg::evt_desc_t                       desc_i,
+    input evt_desc_t                       desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic               [gpf_pkg::CountW-1:0] suppressed_i,
+    input logic      [gpf_pkg::CountW-1:0] suppressed_i,
 
-    input logic [gpf_pkg::NumSides-1:0] halo_flags_i,
-    input logic                         halo_flags_valid_i,
+    input logic [NumSides-1:0] halo_flags_i,
+    input logic                halo_flags_valid_i,
 
-    output logic                          word_read_o,
-    output logic [   gpf_pkg::IndexW-1:0] word_index_o,
-    output logic [gpf_pkg::EventSetW-1:0] word_set_o,
-    input  logic [    gpf_pkg::WordW-1:0] word_i,
+    output logic                 word_read_o,
+    output logic [   IndexW-1:0] word_index_o,
+    output logic [EventSetW-1:0] word_set_o,
+    input  logic [    WordW-1:0] word_i,
 
-    output logic [gpf_pkg::WordW-1:0] out_tdata_o,
-    output logic                      out_tvalid_o,
-    input  logic                      out_tready_i,
-    output logic                      out_tlast_o,
+    output logic [WordW-1:0] out_tdata_o,
+    output logic             out_tvalid_o,
+    input  logic             out_tready_i,
+    output logic             out_tlast_o,
 
-    output logic                frame_done_o,
-    output logic                frame_commit_o,
-    output gpf_pkg::event_cnt_t cnt_o,
+    output logic       frame_done_o,
+    output logic       frame_commit_o,
+    output event_cnt_t cnt_o,
 
-    output gpf_pkg::frame_tap_t tap_o,
-    output gpf_pkg::tap_evt_t   tap_evt_o
+    output frame_tap_t tap_o,
+    output tap_evt_t   tap_evt_o,
+
+    output spy_frame_t spy_o  // words of a frame of the marked event
 );
-
-  import gpf_pkg::CrcW;
-  import gpf_pkg::IndexW;
-  import gpf_pkg::EventSetW;
-  import gpf_pkg::evt_desc_t;
-  import gpf_pkg::frame_header_t;
-  import gpf_pkg::event_cnt_t;
-  import gpf_pkg::NumSides;
-  import gpf_pkg::SideMinus;
-  import gpf_pkg::SidePlus;
 
   localparam int unsigned LineStages = DecisionDelay + 1 - ReadLatency;
   localparam int unsigned SlotCountW = $clog2(Slots + 1);
@@ -195,6 +193,7 @@ module gpf_framer #(
   assign word_set_o   = line_set_q[LineStages-1];
 
   // FRAME
+  spy_frame_t                          form;
   logic                                write_ok;
   logic                                dropped;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -251,7 +250,8 @@ module gpf_framer #(
       .tdata_o      (out_tdata_o),
       .tvalid_o     (out_tvalid_o),
       .tready_i     (out_tready_i),
-      .tlast_o      (out_tlast_o)
+      .tlast_o      (out_tlast_o),
+      .form_o       (form)
   );
 
   // FRAME DONE AND COUNTERS
@@ -291,9 +291,9 @@ module gpf_framer #(
   // The event fields and the emitted count are taken at the decision, because
   // the next drain and descriptor overwrite kept_q and desc_q before the last slot.
   if (TapEnable) begin : gen_tap
-    gpf_pkg::frame_tap_t tap_q;
-    gpf_pkg::tap_evt_t   tap_evt_q;
-    logic                tap_valid;
+    frame_tap_t tap_q;
+    tap_evt_t   tap_evt_q;
+    logic       tap_valid;
 
     assign tap_valid = slot_word && int'(frame_word) <= int'(tap_evt_q.emitted);
 
@@ -308,6 +308,7 @@ module gpf_framer #(
           tap_evt_q.vtx_missing <= desc_q.vtx_missing;
           tap_evt_q.halo        <= frame_flags_q;
           tap_evt_q.commit      <= desc_q.commit;
+          tap_evt_q.capture     <= desc_q.capture;
           tap_evt_q.written     <= write_ok;
           tap_evt_q.emitted     <= gpf_pkg::CountW'(kept_q);
         end
@@ -325,6 +326,27 @@ module gpf_framer #(
     assign tap_o     = '0;
     assign tap_evt_o = '0;
   end
+
+  // CAPTURE TAP
+  // The capture bit is kept from the decision, because the next descriptor
+  // can replace desc_q while the frame is still being formed.
+  spy_frame_t spy_q;
+  logic       frame_capture_q;
+  logic       form_capture;
+
+  assign form_capture = decide ? desc_q.capture : frame_capture_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spy_q           <= '0;
+      frame_capture_q <= 1'b0;
+    end else begin
+      spy_q <= (form.valid && form_capture) ? form : '0;
+      if (decide) frame_capture_q <= desc_q.capture;
+    end
+  end
+
+  assign spy_o = spy_q;
 
   // CHECKS
 `ifndef SYNTHESIS
@@ -349,5 +371,7 @@ module gpf_framer #(
   `GPF_ASSERT(DrainWithinSlots,
               !drain_active_i || drain_first_i || drain_slot_q < SlotCountW'(Slots))
   `GPF_ASSERT(FirstBeforeDecision, !(drain_first_i && decide_pending_q && !decide))
+  `GPF_ASSERT(SpyFrameWhole, !(spy_o.valid && spy_o.index != '0) || ($past(spy_o.valid)
+              && spy_o.index == $past(spy_o.index) + 1'b1))
 
 endmodule

@@ -1,36 +1,38 @@
 // Jet frame builder with CRC, two-frame output buffer and jet lane.
 `include "gpf_assert.svh"
 
-module gpf_jet_framer #(
-    parameter int unsigned FrameWords = gpf_pkg::JetFrameWords,
-    parameter logic [7:0] HeaderTag = gpf_pkg::JetHeaderTag,
-    parameter logic [7:0] TrailerTag = gpf_pkg::JetTrailerTag
+module gpf_jet_framer
+  import gpf_pkg::*;
+#(
+    // These hide the package constants of the same names, which belong to
+    // the main and PUPPI lanes.
+    /* verilator lint_off VARHIDDEN */
+    parameter int unsigned FrameWords = JetFrameWords,
+    parameter logic [7:0] HeaderTag = JetHeaderTag,
+    parameter logic [7:0] TrailerTag = JetTrailerTag
+    /* verilator lint_on VARHIDDEN */
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic              frame_start_i,
+    input logic     frame_start_i,
     // The commit token and the PUPPI written bit of the record are not read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input gpf_pkg::jet_evt_t frame_evt_i,
+    input jet_evt_t frame_evt_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic [gpf_pkg::WordW-1:0] word_i,
-    input logic                      word_valid_i,
+    input logic [WordW-1:0] word_i,
+    input logic             word_valid_i,
 
-    output logic [gpf_pkg::WordW-1:0] jet_tdata_o,
-    output logic                      jet_tvalid_o,
-    input  logic                      jet_tready_i,
-    output logic                      jet_tlast_o,
+    output logic [WordW-1:0] jet_tdata_o,
+    output logic             jet_tvalid_o,
+    input  logic             jet_tready_i,
+    output logic             jet_tlast_o,
 
-    output gpf_pkg::jet_cnt_t cnt_o
+    output jet_cnt_t cnt_o,
+
+    output spy_frame_t spy_o  // words of the marked event's frame
 );
-
-  import gpf_pkg::CrcW;
-  import gpf_pkg::jet_header_t;
-  import gpf_pkg::jet_cnt_t;
-  import gpf_pkg::SideMinus;
-  import gpf_pkg::SidePlus;
 
   localparam int unsigned WordIndexW = $clog2(FrameWords);
 
@@ -39,6 +41,7 @@ module gpf_jet_framer #(
   // FRAME
   // The record is held until the next strobe, so the trailer reads its
   // counts from the port.
+  spy_frame_t                   form;
   logic                         write_ok;
   logic                         dropped;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -82,7 +85,8 @@ module gpf_jet_framer #(
       .tdata_o      (jet_tdata_o),
       .tvalid_o     (jet_tvalid_o),
       .tready_i     (jet_tready_i),
-      .tlast_o      (jet_tlast_o)
+      .tlast_o      (jet_tlast_o),
+      .form_o       (form)
   );
 
   // COUNTERS
@@ -105,9 +109,24 @@ module gpf_jet_framer #(
 
   assign cnt_o = cnt_q;
 
+  // CAPTURE TAP
+  spy_frame_t spy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spy_q <= '0;
+    end else begin
+      spy_q <= (form.valid && frame_evt_i.tap.capture) ? form : '0;
+    end
+  end
+
+  assign spy_o = spy_q;
+
   // CHECKS
   `GPF_ASSERT(WordsOnSchedule, word_valid_i == body_word)
   `GPF_ASSERT(RecordHeld, !(body_word || $past(body_word)) || frame_evt_i == $past(frame_evt_i))
+  `GPF_ASSERT(SpyFrameWhole, !(spy_o.valid && spy_o.index != '0) || ($past(spy_o.valid)
+              && spy_o.index == $past(spy_o.index) + 1'b1))
 `ifndef FORMAL
   `GPF_ASSERT_KNOWN(StartKnown, frame_start_i)
 `endif

@@ -33,7 +33,9 @@ module gpf_link_rx
     output logic        [WordW-1:0] obj_data_o,
     output logic                    hdr_accept_o,
     output link_flags_t [      1:0] flags_o,
-    output rx_cnt_t                 cnt_o
+    output rx_cnt_t                 cnt_o,
+    // capture
+    output spy_beat_t               beat_o
 );
 
   localparam int unsigned HeaderCountW = 8;  // header count field
@@ -235,6 +237,12 @@ module gpf_link_rx
   end
 
   assign flags_o = flags_q;
+
+  // CAPTURE BEAT
+  assign beat_o = '{
+          flags: '{last: stage_b_last_q, user: stage_b_user_q, taken: stage_b_valid_q},
+          data: stage_b_data_q
+      };
 
   // CHECKS
   `GPF_CHECK_RESET(check_rst_n)

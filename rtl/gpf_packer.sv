@@ -375,6 +375,7 @@ module gpf_packer
   end
 
   // Histogram record
+`ifndef SYNTHESIS
   logic recorded_q;  // record of the current output event given
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -382,6 +383,7 @@ module gpf_packer
     else if (slot_o.active && slot_o.first) recorded_q <= 1'b0;
     else if (record_q.valid) recorded_q <= 1'b1;
   end
+`endif
 
   `GPF_ASSERT_INIT(RecordFits, NumCand < (1 << HistValueW) && CountW <= HistValueW)
   `GPF_ASSERT(RecordAfterLastSlot, record_q.valid == $past(slot_o.active && slot_o.last))

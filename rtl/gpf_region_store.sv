@@ -36,7 +36,11 @@ module gpf_region_store
 
     // COUNTERS
     output logic            vertex_missing_o,
-    output halo_store_cnt_t halo_cnt_o
+    output halo_store_cnt_t halo_cnt_o,
+
+    // CAPTURE
+    input  spy_trigger_t capture_i,
+    output spy_mark_t    mark_o
 );
 
   `include "gpf_assert.svh"
@@ -61,12 +65,15 @@ module gpf_region_store
 
   // EVENT CONTEXT
   evt_ctx_t [NumBanks-1:0] ctx_q;
+  logic     [NumBanks-1:0] armed_q;  // capture live at the event's start
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctx_q <= '0;
+      ctx_q   <= '0;
+      armed_q <= '0;
     end else if (evt_start_i) begin
-      ctx_q[evt_ctx_i.parity] <= evt_ctx_i;
+      ctx_q[evt_ctx_i.parity]   <= evt_ctx_i;
+      armed_q[evt_ctx_i.parity] <= capture_i.live;
     end
   end
 
@@ -579,24 +586,60 @@ module gpf_region_store
     end
   end
 
+  // CAPTURE TRIGGER
+  // The trigger is evaluated on the flags as the descriptor takes them.
+  logic                       desc_load;
+  link_flags_t [NumLinks-1:0] event_flags;
+  logic                       trigger;
+  logic                       mark;
+
+  assign desc_load = fetch_active_q && (fetch_slot_q == '0);
+
+  for (genvar link = 0; link < NumLinks; link++) begin : gen_event_flags
+    assign event_flags[link] = link_flags_i[link][read_parity_q];
+  end
+
+  always_comb begin
+    unique case (capture_i.mode)
+      SpyModeNext: trigger = 1'b1;
+      SpyModeCrossing: trigger = ctx_q[read_parity_q].bx == capture_i.bx;
+      SpyModeError: trigger = |(SpyMaskW'(event_flags) & capture_i.mask);
+      default: trigger = 1'b0;
+    endcase
+  end
+
+  assign mark = desc_load && armed_q[read_parity_q] && capture_i.live && trigger;
+
   // DESCRIPTOR
   evt_desc_t desc_q;
+  spy_mark_t mark_q;
   logic      vertex_missing_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_q <= '0;
-    end else if (fetch_active_q && (fetch_slot_q == '0)) begin
-      desc_q.bx <= ctx_q[read_parity_q].bx;
-      for (int link = 0; link < NumLinks; link++) begin
-        desc_q.flags[link] <= link_flags_i[link][read_parity_q];
-      end
+    end else if (desc_load) begin
+      desc_q.bx          <= ctx_q[read_parity_q].bx;
+      desc_q.flags       <= event_flags;
       desc_q.vtx_missing <= !vtx_valid_q[read_parity_q];
       desc_q.commit      <= ctx_q[read_parity_q].commit;
+      desc_q.capture     <= mark;
       desc_q.set         <= ctx_q[read_parity_q].set;
       desc_q.built       <= '0;
       desc_q.suppressed  <= '0;
       desc_q.objects     <= objects_q[read_parity_q];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q <= '0;
+    end else begin
+      mark_q.valid <= mark;
+      if (desc_load) begin
+        mark_q.parity <= read_parity_q;
+        mark_q.bx     <= ctx_q[read_parity_q].bx;
+      end
     end
   end
 
@@ -681,6 +724,7 @@ module gpf_region_store
   assign vtx_valid_o      = vtx_valid_out_q;
   assign vertex_missing_o = vertex_missing_q;
   assign halo_cnt_o       = halo_cnt_q;
+  assign mark_o           = mark_q;
 
   // UNUSED FIELDS
   logic unused_fields;
@@ -769,5 +813,33 @@ module gpf_region_store
   `GPF_ASSERT_KNOWN(TrkKnown, trk_o)
   `GPF_ASSERT_KNOWN(CountersKnown, {vertex_missing_o, halo_cnt_o})
   `GPF_ASSERT_KNOWN(ReadValidKnown, {had_valid_o, em_valid_o, mu_valid_o, vtx_valid_o})
+
+  // Capture mark
+`ifndef SYNTHESIS
+  localparam int unsigned MarkGapW = $clog2(CadenceCycles + 1);
+
+  logic [MarkGapW-1:0] mark_gap_q;  // cycles since the latest mark, saturated
+  logic                desc_armed_q;  // armed bit of the latest descriptor's event
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_gap_q   <= MarkGapW'(CadenceCycles);
+      desc_armed_q <= 1'b0;
+    end else begin
+      if (mark_o.valid) begin
+        mark_gap_q <= MarkGapW'(1);
+      end else if (mark_gap_q != MarkGapW'(CadenceCycles)) begin
+        mark_gap_q <= mark_gap_q + 1'b1;
+      end
+      if (desc_load) desc_armed_q <= armed_q[read_parity_q];
+    end
+  end
+`endif
+
+  `GPF_ASSERT(MarkOnlyArmed, !mark_o.valid || desc_armed_q)
+  `GPF_ASSERT(MarkOncePerCadence, !mark_o.valid || mark_gap_q == MarkGapW'(CadenceCycles))
+  `GPF_ASSERT(MarkWithDescriptor, mark_o.valid == ($past(desc_load) && desc_o.capture))
+  `GPF_ASSERT(MarkOfDescriptor, !mark_o.valid || mark_o.bx == desc_o.bx)
+  `GPF_ASSERT_KNOWN(MarkKnown, mark_o.valid)
 
 endmodule

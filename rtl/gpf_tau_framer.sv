@@ -33,7 +33,9 @@ module gpf_tau_framer
     input  logic             tau_tready_i,
     output logic             tau_tlast_o,
 
-    output tau_cnt_t cnt_o
+    output tau_cnt_t cnt_o,
+
+    output spy_frame_t spy_o  // words of the marked event's frame
 );
 
   localparam int unsigned NumBanks = 2;
@@ -178,6 +180,7 @@ module gpf_tau_framer
   end
 
   // FRAME
+  spy_frame_t                   form;
   logic                         write_ok;
   logic                         dropped;
   logic        [WordIndexW-1:0] frame_word;
@@ -232,7 +235,8 @@ module gpf_tau_framer
       .tdata_o      (tau_tdata_o),
       .tvalid_o     (tau_tvalid_o),
       .tready_i     (tau_tready_i),
-      .tlast_o      (tau_tlast_o)
+      .tlast_o      (tau_tlast_o),
+      .form_o       (form)
   );
 
   // COUNTERS
@@ -254,6 +258,19 @@ module gpf_tau_framer
   end
 
   assign cnt_o = cnt_q;
+
+  // CAPTURE TAP
+  spy_frame_t spy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spy_q <= '0;
+    end else begin
+      spy_q <= (form.valid && evt_q.tap.capture) ? form : '0;
+    end
+  end
+
+  assign spy_o = spy_q;
 
   // CHECKS
 `ifndef SYNTHESIS
@@ -325,6 +342,8 @@ module gpf_tau_framer
               !(word_write_q && word_bank_q == read_bank_q && (strobe_q != '0 || body_word)))
   `GPF_ASSERT(TauCountAgrees, !decide || seed_count == int'(evt_q.seeds))
   `GPF_ASSERT(TausInSeedOrder, !decide || seeds_in_order)
+  `GPF_ASSERT(SpyFrameWhole, !(spy_o.valid && spy_o.index != '0) || ($past(spy_o.valid)
+              && spy_o.index == $past(spy_o.index) + 1'b1))
 `ifndef FORMAL
   `GPF_ASSERT_KNOWN(CloseKnown, {tau_close_i, evt_valid_i})
 `endif
