@@ -25,7 +25,11 @@ module gpf_regs_formal #(
     input logic                  [                 31:0] hist_read_data_i,
     input logic                                          hist_pending_i,
     input gpf_pkg::hist_widths_t                         hist_frozen_widths_i,
-    input logic                  [                 31:0] hist_frozen_events_i
+    input logic                  [                 31:0] hist_frozen_events_i,
+    input gpf_pkg::spy_status_t                          spy_status_i,
+    input logic                  [                 31:0] spy_read_data_i,
+    input gpf_pkg::spy_flags_t                           spy_read_flags_i,
+    input gpf_pkg::spy_cnt_t                             spy_cnt_i
 );
 
   import gpf_pkg::cfg_t;
@@ -40,6 +44,9 @@ module gpf_regs_formal #(
   import gpf_pkg::tau_cfg_default;
   import gpf_pkg::hist_widths_t;
   import gpf_pkg::HistWidthsReset;
+  import gpf_pkg::spy_ctrl_t;
+  import gpf_pkg::spy_access_t;
+  import gpf_pkg::spy_read_t;
 
   // Every settings port, compared as one
   typedef struct packed {
@@ -158,6 +165,9 @@ module gpf_regs_formal #(
   logic hist_read;
   logic [2:0] hist_read_hist;
   logic [4:0] hist_read_bin;
+  spy_ctrl_t spy_ctrl;
+  spy_access_t spy_access;
+  spy_read_t spy_read;
 
   assign cfg = {main_cfg, pup_cfg, halo_cfg, jet_cfg, tau_cfg};
 
@@ -203,8 +213,25 @@ module gpf_regs_formal #(
       .hist_read_data_i,
       .hist_pending_i,
       .hist_frozen_widths_i,
-      .hist_frozen_events_i
+      .hist_frozen_events_i,
+      .spy_ctrl_o      (spy_ctrl),
+      .spy_access_o    (spy_access),
+      .spy_status_i    (spy_status_i),
+      .spy_read_i      (spy_read),
+      .spy_cnt_i       (spy_cnt_i)
   );
+
+  // GPF_SPY READ PORT
+  // The read pulse of access cycle 1 is answered in access cycle 5 with free
+  // data and flags.
+  logic [3:0] spy_pipe_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) spy_pipe_q <= '0;
+    else spy_pipe_q <= {spy_pipe_q[2:0], spy_access.read};
+  end
+
+  assign spy_read = '{valid: spy_pipe_q[3], data: spy_read_data_i, flags: spy_read_flags_i};
 
   // ADDRESS DECODE
   // Typed in from the register map, apart from the design's own decode.
@@ -237,7 +264,7 @@ module gpf_regs_formal #(
   logic        window_read;
   logic        swap_write;
   logic        swap_q;
-  logic [ 1:0] waited_q;  // earlier cycles of this access phase, saturating
+  logic [ 2:0] waited_q;  // earlier cycles of this access phase, saturating
   logic [15:0] widths_q;
 
   assign hist_ctrl_word = page == 4'h0 && word == 6'h06;
@@ -246,6 +273,14 @@ module gpf_regs_formal #(
   assign hist_events_word = page == 4'h0 && word == 6'h09;
   assign window_word = paddr_i[11:10] == 2'b01;
   assign window_read = rst_ni && psel_i && penable_i && !pwrite_i && window_word;
+
+  // SPY_DATA
+  // At 0x824. An accepted read waits five cycles, a refused one answers at once.
+  logic spy_data_word;
+  logic spy_data_read;
+
+  assign spy_data_word = page == 4'h8 && word == 6'h09;
+  assign spy_data_read = rst_ni && psel_i && penable_i && !pwrite_i && spy_data_word;
   assign swap_write = write && hist_ctrl_word && pstrb_i[0] && pwdata_i[0];
 
   always_ff @(posedge clk_i) begin
@@ -255,7 +290,7 @@ module gpf_regs_formal #(
       widths_q <= HistWidthsReset;
     end else begin
       swap_q <= swap_write;
-      if (psel_i && penable_i && !pready) waited_q <= waited_q + (waited_q != 2'd3);
+      if (psel_i && penable_i && !pready) waited_q <= waited_q + 3'(waited_q != 3'd7);
       else waited_q <= '0;
       if (write && hist_widths_word) begin
         for (int b = 0; b < 2; b++) begin
@@ -376,13 +411,24 @@ module gpf_regs_formal #(
       assert (u_regs.pending_q == open_q);
       assert (u_regs.commit_now_q == now_q);
 
-      // window reads wait two cycles, every other access none
-      if (psel_i && penable_i) assert (pready == (!window_read || waited_q >= 2'd2));
+      // window reads wait two cycles, accepted SPY_DATA reads five, every other access none
+      if (psel_i && penable_i && !spy_data_read) begin
+        assert (pready == (!window_read || waited_q >= 3'd2));
+      end
+      if (spy_data_read && pready) begin
+        assert (waited_q == 3'd5 || waited_q == 3'd0);
+        assert (pslverr == (waited_q == 3'd0));
+        if (waited_q == 3'd5) assert (prdata == spy_read_data_i);
+      end
+      if (spy_data_read && !pready) assert (waited_q < 3'd5);
+      assert (u_regs.u_spy.wait_q == ((spy_data_read && !pready) ? 5'(1) << waited_q : 5'd0));
+      assert (u_regs.u_spy.last_q == (spy_data_read && waited_q == 3'd5));
+      assert ({spy_pipe_q, spy_access.read} == {u_regs.u_spy.last_q, u_regs.u_spy.wait_q[4:1]});
       assert (hist_read == (window_read && waited_q == 2'd0));
       if (hist_read) assert (hist_read_hist == paddr_i[9:7] && hist_read_bin == paddr_i[6:2]);
       if (access && window_read) assert (prdata == hist_read_data_i && !pslverr);
       if (write && window_word) assert (pslverr);
-      assert (u_regs.window_wait_q == (window_read && waited_q == 2'd1));
+      assert (u_regs.window_wait_q == (window_read && waited_q == 3'd1));
 
       // histogram control, never refused
       if (write && (hist_ctrl_word || hist_widths_word)) assert (!pslverr);
@@ -414,6 +460,7 @@ module gpf_regs_formal #(
       cover (access && window_read && busy);
       cover (swap_write && busy);
       cover (write && hist_widths_word && busy && pstrb_i[1:0] == 2'b01);
+      cover (access && spy_data_read && !pslverr && busy);
     end
   end
 

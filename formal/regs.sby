@@ -12,7 +12,7 @@ reach: depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_counter.sv gpf_regs_counters.sv gpf_regs.sv gpf_regs_formal.sv --top gpf_regs_formal
+read_slang -U SYNTHESIS -D FORMAL gpf_pkg.sv gpf_counter.sv gpf_regs_counters.sv gpf_regs_spy.sv gpf_regs.sv gpf_regs_formal.sv --top gpf_regs_formal
 prep -top gpf_regs_formal
 
 [files]
@@ -20,5 +20,6 @@ prep -top gpf_regs_formal
 ../rtl/include/gpf_assert.svh
 ../rtl/gpf_counter.sv
 ../rtl/gpf_regs_counters.sv
+../rtl/gpf_regs_spy.sv
 ../rtl/gpf_regs.sv
 gpf_regs_formal.sv

@@ -50,14 +50,20 @@ module gpf_regs
     input  logic         [        HistBinW-1:0] hist_read_data_i,
     input  logic                                hist_pending_i,
     input  hist_widths_t                        hist_frozen_widths_i,
-    input  logic         [      HistEventW-1:0] hist_frozen_events_i
+    input  logic         [      HistEventW-1:0] hist_frozen_events_i,
+    // link capture and playback
+    output spy_ctrl_t                           spy_ctrl_o,
+    output spy_access_t                         spy_access_o,
+    input  spy_status_t                         spy_status_i,
+    input  spy_read_t                           spy_read_i,
+    input  spy_cnt_t                            spy_cnt_i
 );
 
   `include "gpf_assert.svh"
 
   localparam int unsigned InFlightW = 4;
   localparam logic [31:0] IdValue = 32'h4750_4643;
-  localparam logic [31:0] VersionValue = 32'h0001_0500;
+  localparam logic [31:0] VersionValue = 32'h0001_0600;
 
   // ADDRESS MAP
   // Pages are paddr_i[11:8], words within a page are paddr_i[7:2].
@@ -66,6 +72,13 @@ module gpf_regs
   localparam logic [3:0] PageLink = 4'h2;
   localparam logic [3:0] PageEvent = 4'h3;
   localparam logic [1:0] WindowQuarter = 2'b01;  // paddr_i[11:10], pages 4 to 7
+  localparam logic [3:0] PageSpy = 4'h8;
+  localparam int unsigned HistIndexW = $clog2(NumHist);
+  localparam int unsigned BinIndexW = $clog2(HistBins);
+  localparam int unsigned WindowBinLsb = 2;
+  localparam int unsigned WindowHistLsb = WindowBinLsb + BinIndexW;
+  localparam int unsigned HistStatusWidthsLsb = 16;
+  localparam int unsigned HistWidthsW = $bits(hist_widths_t);
 
   localparam logic [5:0] WordId = 6'h00;
   localparam logic [5:0] WordVersion = 6'h01;
@@ -175,26 +188,36 @@ module gpf_regs
   logic [InFlightW-1:0] in_flight_d;
   logic [InFlightW-1:0] in_flight_q;
 
+  logic read_slot;
   logic window_request;
   logic hist_read_q;
   logic window_wait_q;
-  logic [$clog2(NumHist)-1:0] read_hist_q;
-  logic [$clog2(HistBins)-1:0] read_bin_q;
+  logic [HistIndexW-1:0] read_hist_q;
+  logic [BinIndexW-1:0] read_bin_q;
   logic hist_swap_d;
   logic hist_swap_q;
   hist_widths_t hist_widths_d;
   hist_widths_t hist_widths_q;
+
+  logic spy_hit;
+  logic spy_read_only;
+  logic spy_refuse;
+  logic spy_hold;
+  logic spy_waiting;
+  logic [31:0] spy_data;
 
   logic unused_apb;
 
   assign unused_apb = ^{pprot_i, paddr_i[1:0]};
 
   // APB RESPONSE
-  // A window read is caught in its setup phase, so the pready flop is already
-  // low in the first access cycle. An access phase that was already running
-  // when reset was released is caught in its first cycle, pready low from reset.
-  assign window_request = psel_i & !pwrite_i & window
-                          & (!penable_i | (!pready_q & !hist_read_q & !window_wait_q));
+  // Window and SPY_DATA reads are caught in their setup phase, so the pready
+  // flop is already low in the first access cycle. An access phase that was
+  // already running when reset was released is caught in its first cycle,
+  // pready low from reset, and waits one cycle more.
+  assign read_slot = psel_i & !pwrite_i
+                     & (!penable_i | (!pready_q & !hist_read_q & !window_wait_q & !spy_waiting));
+  assign window_request = read_slot & window;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,7 +225,7 @@ module gpf_regs
       hist_read_q <= 1'b0;
       window_wait_q <= 1'b0;
     end else begin
-      pready_q <= !(window_request | hist_read_q);
+      pready_q <= !(window_request | hist_read_q | spy_hold);
       hist_read_q <= window_request;
       window_wait_q <= hist_read_q;
     end
@@ -214,7 +237,7 @@ module gpf_regs
   assign entry = paddr_i[5:2];
 
   assign access = psel_i & penable_i & pready_q;
-  assign error = !mapped | (pwrite_i & read_only) | (pwrite_i & guarded & busy_q);
+  assign error = !mapped | (pwrite_i & read_only) | (pwrite_i & guarded & busy_q) | spy_refuse;
   assign write_ok = access & pwrite_i & !error;
 
   assign ctrl_select = (page == PageControl) && (word == WordCtrl);
@@ -239,9 +262,9 @@ module gpf_regs
   assign pup_thr_word = (word >= WordPupThrHadron) && (32'(pup_thr_offset) < NumClasses);
   assign shadow = ((page == PageControl) && (word >= WordShadowFirst) && (word <= WordShadowLast))
                   || ((page == PageResolution) && (block == BlockHadRes || block == BlockEmRes));
-  assign mapped = control_word | shadow | counter_word | window;
+  assign mapped = control_word | shadow | counter_word | window | spy_hit;
   assign read_only = (control_word && !ctrl_select && !commit_select && !hist_ctrl_select
-                      && !hist_widths_select) | counter_word | window;
+                      && !hist_widths_select) | counter_word | window | spy_read_only;
   assign guarded = shadow | commit_select;
 
   // READ
@@ -254,8 +277,11 @@ module gpf_regs
           WordVersion: read_data = VersionValue;
           WordStatus: read_data = {29'd0, pending_q, busy_q, locked_i};
           WordExpectedBx: read_data = 32'(expected_bx_i);
-          WordHistWidths: read_data = {16'd0, hist_widths_q};
-          WordHistStatus: read_data = {hist_frozen_widths_i, 15'd0, hist_swap_q | hist_pending_i};
+          WordHistWidths: read_data = 32'(hist_widths_q);
+          WordHistStatus: begin
+            read_data[HistStatusWidthsLsb+:HistWidthsW] = hist_frozen_widths_i;
+            read_data[0] = hist_swap_q | hist_pending_i;
+          end
           WordHistEvents: read_data = hist_frozen_events_i;
           WordRegionCenter: read_data = {5'd0, cfg_q.center_phi, 4'd0, cfg_q.center_eta};
           WordRegionCore: read_data = {7'd0, cfg_q.core_phi_half, 7'd0, cfg_q.core_eta_half};
@@ -292,6 +318,7 @@ module gpf_regs
         else if (block == BlockEmRes) read_data = {16'd0, cfg_q.em_res[entry]};
       end
       PageLink, PageEvent: read_data = counter_data;
+      PageSpy: read_data = spy_data;
       default: begin
         if (window) read_data = hist_read_data_i;
       end
@@ -461,7 +488,7 @@ module gpf_regs
 
   // HISTOGRAM CONTROL
   assign hist_swap_d = write_ok & hist_ctrl_select & pstrb_i[0] & pwdata_i[0];
-  assign hist_widths_d = (write_ok && hist_widths_select) ? merged[15:0] : hist_widths_q;
+  assign hist_widths_d = (write_ok && hist_widths_select) ? merged[HistWidthsW-1:0] : hist_widths_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -473,8 +500,8 @@ module gpf_regs
       hist_swap_q   <= hist_swap_d;
       hist_widths_q <= hist_widths_d;
       if (window_request) begin
-        read_hist_q <= paddr_i[9:7];
-        read_bin_q  <= paddr_i[6:2];
+        read_hist_q <= paddr_i[WindowHistLsb+:HistIndexW];
+        read_bin_q  <= paddr_i[WindowBinLsb+:BinIndexW];
       end
     end
   end
@@ -484,6 +511,30 @@ module gpf_regs
   assign hist_read_o = hist_read_q;
   assign hist_read_hist_o = read_hist_q;
   assign hist_read_bin_o = read_bin_q;
+
+  // LINK CAPTURE AND PLAYBACK
+  gpf_regs_spy u_spy (
+      .clk_i,
+      .rst_ni,
+      .paddr_i,
+      .pwrite_i,
+      .pwdata_i,
+      .pstrb_i,
+      .access_i   (access),
+      .write_ok_i (write_ok),
+      .read_slot_i(read_slot),
+      .merged_i   (merged),
+      .hit_o      (spy_hit),
+      .read_only_o(spy_read_only),
+      .refuse_o   (spy_refuse),
+      .rdata_o    (spy_data),
+      .hold_o     (spy_hold),
+      .waiting_o  (spy_waiting),
+      .spy_ctrl_o,
+      .spy_access_o,
+      .spy_status_i,
+      .spy_read_i
+  );
 
   // COUNTERS
   gpf_regs_counters u_counters (
@@ -500,6 +551,7 @@ module gpf_regs
       .halo_cnt_i,
       .jet_cnt_i,
       .tau_cnt_i,
+      .spy_cnt_i,
       .hit_o      (counter_word),
       .rdata_o    (counter_data)
   );
@@ -513,7 +565,8 @@ module gpf_regs
   `GPF_ASSERT(ApbDataStableInAccess, !(psel_i && penable_i) || (pwdata_i == $past(pwdata_i)
               && pstrb_i == $past(pstrb_i)))
   `GPF_ASSERT(ApbEnableDropsAfterAccess, !$past(psel_i && penable_i && pready_o) || !penable_i)
-  `GPF_ASSERT(ReadyOutOfReset, !$past(rst_ni) || pready_o || hist_read_q || window_wait_q)
+  `GPF_ASSERT(ReadyOutOfReset, !$past(rst_ni)
+              || pready_o || hist_read_q || window_wait_q || spy_waiting)
   `GPF_ASSERT(
       WindowReadWaits,
       !(hist_read_q || window_wait_q) || (!pready_o && psel_i && penable_i && !pwrite_i && window))

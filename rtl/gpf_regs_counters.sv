@@ -15,6 +15,7 @@ module gpf_regs_counters
     input  halo_cnt_t                   halo_cnt_i,
     input  jet_cnt_t                    jet_cnt_i,
     input  tau_cnt_t                    tau_cnt_i,
+    input  spy_cnt_t                    spy_cnt_i,
     output logic                        hit_o,            // paddr_i is a counter word
     output logic         [        31:0] rdata_o
 );
@@ -84,10 +85,17 @@ module gpf_regs_counters
   localparam int unsigned CntTauIsolated = 3;
   localparam int unsigned CntTauLostSeeds = 4;
 
+  localparam int unsigned WordSpyFirst = 'h22;  // 0x388
+  localparam int unsigned NumSpyCounters = 2 + NumLinks;
+  localparam int unsigned CntCaptures = 0;
+  localparam int unsigned CntPlayCadences = 1;
+  localparam int unsigned CntPlayDiscarded = 2;  // link n at + n
+
   localparam bit GroupsFit = WordEventFirst + NumEventCounters <= WordHaloFirst
                              && WordHaloFirst + NumHaloCounters <= WordJetFirst
                              && WordJetFirst + NumJetCounters <= WordTauFirst
-                             && WordTauFirst + NumTauCounters <= PageWords;
+                             && WordTauFirst + NumTauCounters <= WordSpyFirst
+                             && WordSpyFirst + NumSpyCounters <= PageWords;
 
   logic [3:0] page;
   logic [5:0] word;
@@ -106,6 +114,8 @@ module gpf_regs_counters
   logic [NumJetCounters-1:0][CounterW-1:0] jet_count;
   logic [NumTauCounters-1:0][CountW-1:0] tau_inc;
   logic [NumTauCounters-1:0][CounterW-1:0] tau_count;
+  logic [NumSpyCounters-1:0] spy_inc;
+  logic [NumSpyCounters-1:0][CounterW-1:0] spy_count;
 
   logic [PageWords-1:0] page_mapped;
   logic [PageWords-1:0][CounterW-1:0] page_count;
@@ -254,6 +264,26 @@ module gpf_regs_counters
     );
   end
 
+  // CAPTURE AND PLAYBACK COUNTERS
+  assign spy_inc[CntCaptures] = spy_cnt_i.captured;
+  assign spy_inc[CntPlayCadences] = spy_cnt_i.played;
+  for (genvar n = 0; n < NumLinks; n++) begin : gen_discarded
+    assign spy_inc[CntPlayDiscarded+n] = spy_cnt_i.discarded[n];
+  end
+
+  for (genvar c = 0; c < NumSpyCounters; c++) begin : gen_spy
+    gpf_counter #(
+        .Width(CounterW),
+        .IncW (1)
+    ) u_counter (
+        .clk_i,
+        .rst_ni,
+        .clear_i,
+        .inc_i  (spy_inc[c]),
+        .count_o(spy_count[c])
+    );
+  end
+
   // EVENT PAGE
   // The groups are laid out as one table of the page's 64 words, so the read
   // is a single select on the word address.
@@ -270,6 +300,9 @@ module gpf_regs_counters
     end else if (w >= WordTauFirst && w < WordTauFirst + NumTauCounters) begin : gen_tau_word
       assign page_mapped[w] = 1'b1;
       assign page_count[w]  = tau_count[w-WordTauFirst];
+    end else if (w >= WordSpyFirst && w < WordSpyFirst + NumSpyCounters) begin : gen_spy_word
+      assign page_mapped[w] = 1'b1;
+      assign page_count[w]  = spy_count[w-WordSpyFirst];
     end else begin : gen_hole
       assign page_mapped[w] = 1'b0;
       assign page_count[w]  = '0;

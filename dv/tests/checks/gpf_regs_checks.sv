@@ -162,7 +162,7 @@ module gpf_regs_checks
   logic       hist_write;
   logic       window_read;
   logic       setup_seen_q;
-  logic [1:0] waited_q;
+  logic [2:0] waited_q;  // saturating
 
   assign hist_write = psel_i && penable_i && pready_o && pwrite_i &&
                       paddr_i[11:2] inside {HistCtrlWord, HistWidthsWord};
@@ -174,14 +174,30 @@ module gpf_regs_checks
       waited_q     <= '0;
     end else begin
       setup_seen_q <= (psel_i && !penable_i) || (setup_seen_q && psel_i && penable_i && !pready_o);
-      if (psel_i && penable_i && !pready_o) waited_q <= waited_q + 2'(waited_q != 2'd3);
+      if (psel_i && penable_i && !pready_o) waited_q <= waited_q + 3'(waited_q != 3'd7);
       else waited_q <= '0;
     end
   end
 
+  // BUFFER ACCESS
+  // An accepted SPY_DATA read (0x824) waits five cycles. A refused one answers
+  // at once with pslverr_o.
+  localparam logic [9:0] SpyDataWord = 10'h209;
+  localparam logic [2:0] SpyReadWaits = 3'd5;
+
+  logic spy_read;
+  logic spy_answer_ok;
+
+  assign spy_read = psel_i && penable_i && !pwrite_i && paddr_i[11:2] == SpyDataWord;
+  assign spy_answer_ok = (waited_q == SpyReadWaits && !pslverr_o) || (waited_q == '0 && pslverr_o);
+
   // ASSERTIONS
   `GPF_ASSERT(HistControlAccepted, !hist_write || !pslverr_o, clk_i, check_rst_n)
-  `GPF_ASSERT(WindowReadWaitsTwo, !(window_read && setup_seen_q) || pready_o == (waited_q >= 2'd2),
+  `GPF_ASSERT(WindowReadWaitsTwo, !(window_read && setup_seen_q) || pready_o == (waited_q >= 3'd2),
+              clk_i, check_rst_n)
+  `GPF_ASSERT(SpyReadWaitsFive, !(spy_read && setup_seen_q && pready_o) || spy_answer_ok, clk_i,
+              check_rst_n)
+  `GPF_ASSERT(SpyReadNotEarly, !(spy_read && setup_seen_q && !pready_o) || waited_q < SpyReadWaits,
               clk_i, check_rst_n)
   `GPF_ASSERT(ShadowAtCommit, !(busy_q || now_q || commit_now_o) || shadow == committed_q, clk_i,
               check_rst_n)

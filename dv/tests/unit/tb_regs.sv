@@ -43,7 +43,12 @@ module tb_regs
     input  logic         [        31:0] hist_read_data_i,
     input  logic                        hist_pending_i,
     input  hist_widths_t                hist_frozen_widths_i,
-    input  logic         [        31:0] hist_frozen_events_i
+    input  logic         [        31:0] hist_frozen_events_i,
+    output spy_ctrl_t                   spy_ctrl_o,
+    output spy_access_t                 spy_access_o,
+    input  spy_status_t                 spy_status_i,
+    input  spy_read_t                   spy_read_i,
+    input  spy_cnt_t                    spy_cnt_i
 );
 
   // With random initial state the first evaluation can show a clock edge
@@ -97,7 +102,12 @@ module tb_regs
       .hist_read_data_i,
       .hist_pending_i,
       .hist_frozen_widths_i,
-      .hist_frozen_events_i
+      .hist_frozen_events_i,
+      .spy_ctrl_o,
+      .spy_access_o,
+      .spy_status_i,
+      .spy_read_i,
+      .spy_cnt_i
   );
 
 endmodule

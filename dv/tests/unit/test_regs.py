@@ -21,6 +21,10 @@ NUM_HIST = 8
 HIST_BINS = 32
 WINDOW_BASE = 0x400
 WINDOW_END = 0x800
+SPY_READ_WAITS = 5
+SPY_LINK_BUFFERS = 4
+SPY_BUFFERS = 6
+SPY_STEPS = 256  # {WORD, HALF}
 
 
 @dataclass(frozen=True)
@@ -56,6 +60,10 @@ class Register:
         for f in self.fields:
             value |= f.reset << f.lsb
         return value
+
+
+def field_mask(reg, name):
+    return next(f.mask for f in reg.fields if f.name == name)
 
 
 LINK_COUNTERS = [
@@ -110,12 +118,13 @@ TAU_COUNTERS = [
     "TAU_ISOLATED",
     "TAU_LOST_SEEDS",
 ]
+SPY_COUNTERS = ["CAPTURES", "PLAY_CADENCES"] + [f"PLAY_DISCARDED[{n}]" for n in range(NUM_LINKS)]
 
 
 def build_register_map():
     regs = [
         Register(0x000, "ID", "RO", (Field("id", 0, 32, 0x47504643),)),
-        Register(0x004, "VERSION", "RO", (Field("version", 0, 32, 0x00010500),)),
+        Register(0x004, "VERSION", "RO", (Field("version", 0, 32, 0x00010600),)),
         Register(0x008, "CTRL", "RW", (Field("cnt_clear", 0, 1, 0),)),
         Register(0x00C, "COMMIT", "RW", (Field("commit", 0, 1, 0),)),
         Register(
@@ -191,6 +200,48 @@ def build_register_map():
         regs.append(Register(0x360 + 4 * k, name, "RO", (Field("count", 0, 32, 0),)))
     for k, name in enumerate(TAU_COUNTERS):
         regs.append(Register(0x374 + 4 * k, name, "RO", (Field("count", 0, 32, 0),)))
+    regs.append(Register(0x388, "CAPTURES", "RO", (Field("count", 0, 32, 0),)))
+    regs.append(Register(0x38C, "PLAY_CADENCES", "RO", (Field("count", 0, 32, 0),)))
+    for n in range(NUM_LINKS):
+        regs.append(
+            Register(0x390 + 4 * n, f"PLAY_DISCARDED[{n}]", "RO", (Field("count", 0, 32, 0),), ("PLAY_DISCARDED", n))
+        )
+    regs += [
+        Register(0x800, "CAPTURE_CTRL", "RW", (Field("arm", 0, 1, 0), Field("abort", 1, 1, 0), Field("mode", 4, 2, 1))),
+        Register(0x804, "CAPTURE_BX", "RW", (Field("bx", 0, 12, 0),)),
+        Register(0x808, "CAPTURE_MASK", "RW", (Field("mask", 0, 20, 0xFFFFF),)),
+        Register(
+            0x80C,
+            "CAPTURE_STATUS",
+            "RO",
+            (
+                Field("armed", 0, 1, 0),
+                Field("marked", 1, 1, 0),
+                Field("done", 2, 1, 0),
+                Field("busy", 3, 1, 0),
+                Field("aborted", 4, 1, 0),
+                Field("late", 5, 1, 0),
+                Field("bank", 6, 1, 0),
+                Field("mode", 8, 2, 0),
+                Field("landed", 12, 4, 0),
+                Field("dropped", 16, 4, 0),
+                Field("bx", 20, 12, 0),
+            ),
+        ),
+        Register(
+            0x810, "PLAYBACK_CTRL", "RW", (Field("enable", 0, 1, 0), Field("bank", 1, 1, 0), Field("rewrite", 2, 1, 0))
+        ),
+        Register(0x814, "PLAYBACK_BX", "RW", (Field("bx", 0, 12, 0),)),
+        Register(
+            0x818,
+            "PLAYBACK_STATUS",
+            "RO",
+            (Field("on", 0, 1, 0), Field("source", 1, 1, 0), Field("bank", 2, 1, 0), Field("bx", 16, 12, 0)),
+        ),
+        Register(0x820, "SPY_ADDR", "RW", (Field("half", 0, 1, 0), Field("word", 1, 7, 0), Field("buffer", 8, 3, 0))),
+        Register(0x824, "SPY_DATA", "RW", (Field("data", 0, 32, 0),)),
+        Register(0x828, "SPY_FLAGS", "RW", (Field("taken", 0, 1, 0), Field("tuser", 1, 1, 0), Field("tlast", 2, 1, 0))),
+    ]
     return regs
 
 
@@ -208,8 +259,15 @@ SHADOW_REGS = [r for r in REGISTERS if r.access == "S"]
 COUNTER_REGS = [
     r
     for r in REGISTERS
-    if r.name in EVENT_COUNTERS + HALO_COUNTERS + JET_COUNTERS + TAU_COUNTERS or r.name.startswith("LINK")
+    if r.name in EVENT_COUNTERS + HALO_COUNTERS + JET_COUNTERS + TAU_COUNTERS + SPY_COUNTERS
+    or r.name.startswith("LINK")
 ]
+# Capture and playback registers that hold a written value, with the bits they keep
+SPY_RW = {
+    r.offset: (r.mask if r.name != "CAPTURE_CTRL" else field_mask(r, "mode"))
+    for r in REGISTERS
+    if r.offset >= 0x800 and r.access == "RW" and r.name != "SPY_DATA"
+}
 UNMAPPED = [a for a in range(0, 0x1000, 4) if a not in REG_AT]
 
 STATUS_LOCKED = 1 << 0
@@ -479,8 +537,72 @@ def random_halo(rng, density):
     return rx, pack_fields(HALO_LAYOUT, **fields)
 
 
+# Ports to gpf_spy, most significant first, as spy_status_t, spy_ctrl_t, spy_access_t, spy_read_t
+# and spy_cnt_t declare them
+SPY_STATUS_LAYOUT = [
+    ("play_bx", 12),
+    ("play_bank", 1),
+    ("play_source", 1),
+    ("play_on", 1),
+    ("bx", 12),
+    ("dropped", 4),
+    ("landed", 4),
+    ("mode", 2),
+    ("bank", 1),
+    ("late", 1),
+    ("aborted", 1),
+    ("busy", 1),
+    ("done", 1),
+    ("marked", 1),
+    ("armed", 1),
+]
+SPY_CTRL_LAYOUT = [
+    ("arm", 1),
+    ("stop", 1),
+    ("mode", 2),
+    ("bx", 12),
+    ("mask", 20),
+    ("play_enable", 1),
+    ("play_bank", 1),
+    ("play_rewrite", 1),
+    ("play_bx", 12),
+]
+SPY_ACCESS_LAYOUT = [("read", 1), ("write", 1), ("buffer", 3), ("word", 7), ("half", 1), ("data", 32), ("flags", 3)]
+SPY_READ_LAYOUT = [("valid", 1), ("data", 32), ("flags", 3)]
+SPY_CNT_LAYOUT = [("captured", 1), ("played", 1), ("discarded", NUM_LINKS)]
+
+# Status register fields and the spy_status_t field each one shows
+CAPTURE_STATUS_SOURCE = {name: name for name in ["armed", "marked", "done", "busy", "aborted", "late", "bank"]}
+CAPTURE_STATUS_SOURCE.update(mode="mode", landed="landed", dropped="dropped", bx="bx")
+PLAYBACK_STATUS_SOURCE = {"on": "play_on", "source": "play_source", "bank": "play_bank", "bx": "play_bx"}
+
+
+def status_word(reg_name, sources, status):
+    word = 0
+    for f in REG[reg_name].fields:
+        word |= (status[sources[f.name]] & ((1 << f.width) - 1)) << f.lsb
+    return word
+
+
+def is_spy_data(address):
+    return address & 0xFFC == REG["SPY_DATA"].offset
+
+
+def spy_amounts(spy_bits):
+    cnt = unpack_fields(spy_bits, SPY_CNT_LAYOUT)
+    amounts = {REG["CAPTURES"].offset: cnt["captured"], REG["PLAY_CADENCES"].offset: cnt["played"]}
+    for n in range(NUM_LINKS):
+        amounts[REG[f"PLAY_DISCARDED[{n}]"].offset] = cnt["discarded"] >> n & 1
+    return amounts
+
+
+def random_spy_cnt(rng, density):
+    width = sum(width for _, width in SPY_CNT_LAYOUT)
+    return sum(1 << b for b in range(width) if rng.random() < density)
+
+
 def unpack_increments(
-    rx_bits, region_bits, event_bits, pup_event_bits, halo_rx_bits=0, halo_bits=0, jet_bits=0, tau_bits=0
+    rx_bits, region_bits, event_bits, pup_event_bits, halo_rx_bits=0, halo_bits=0, jet_bits=0, tau_bits=0, spy_bits=0
 ):
     """Return the increment of every counter offset for one cycle."""
     amounts = {}
@@ -500,6 +622,7 @@ def unpack_increments(
     amounts.update(halo_amounts(halo_rx_bits, halo_bits))
     amounts.update(jet_amounts(jet_bits))
     amounts.update(tau_amounts(tau_bits))
+    amounts.update(spy_amounts(spy_bits))
     return amounts
 
 
@@ -539,18 +662,39 @@ class RegisterModel:
         self.commit_now = False
         self.in_flight = 0
         self.counters = {r.offset: 0 for r in COUNTER_REGS}
+        self.spy = {offset: REG_AT[offset].reset & mask for offset, mask in SPY_RW.items()}
+        self.spy_arm = 0  # strobes and access pulse expected in the next sampled cycle
+        self.spy_stop = 0
+        self.spy_pulse = None
+        self.spy_accept = False  # SPY_DATA read decision of the running access phase
 
     @staticmethod
     def lookup(address):
         return REG_AT.get(address & 0xFFC)
 
+    @property
+    def spy_buffer(self):
+        return self.spy[REG["SPY_ADDR"].offset] >> 8 & 7
+
+    @property
+    def spy_step(self):
+        return self.spy[REG["SPY_ADDR"].offset] & (SPY_STEPS - 1)
+
+    def late(self):
+        """The running access phase was already under way when reset was released."""
+        return not self.out_of_reset if self.access_cycles == 0 else self.access_late
+
     def waits(self, s):
         """Wait states of the access in sampled cycle s. An access phase that runs across the
-        release of reset takes its request in the first cycle after it, so it waits one more."""
-        if not (s.psel and s.penable and not s.pwrite and in_window(s.paddr)):
+        release of reset takes its request in the first cycle after it, so it waits one more.
+        A SPY_DATA read refused at its request answers at once."""
+        if not (s.psel and s.penable and not s.pwrite):
             return 0
-        late = not self.out_of_reset if self.access_cycles == 0 else self.access_late
-        return 2 + int(late)
+        if in_window(s.paddr):
+            return 2 + int(self.late())
+        if is_spy_data(s.paddr) and self.spy_accept:
+            return SPY_READ_WAITS + int(self.late())
+        return 0
 
     def ready(self, s):
         if not self.out_of_reset:
@@ -559,21 +703,67 @@ class RegisterModel:
 
     def hist_read(self, s):
         """The request to gpf_hist is seen in the first cycle of the two waits."""
-        waits = self.waits(s)
+        waits = self.waits(s) if in_window(s.paddr) else 0
         return bool(waits) and s.psel and s.penable and self.access_cycles == waits - 2
 
-    def error(self, address, write):
+    def error(self, address, write, s):
         reg = self.lookup(address)
         if reg is None:
             return True
         if write and reg.access == "RO":
             return True
-        return write and self.busy and (reg.access == "S" or reg.name == "COMMIT")
+        if write and self.busy and (reg.access == "S" or reg.name == "COMMIT"):
+            return True
+        status = s.spy_status
+        if reg.name == "SPY_DATA" and not write:
+            return not self.spy_accept
+        if reg.name == "SPY_DATA":
+            return self.spy_buffer >= SPY_LINK_BUFFERS or bool(status["play_on"] or status["armed"])
+        if reg.name == "SPY_ADDR" and write:
+            merged = (self.spy[reg.offset] & ~byte_mask(s.pstrb)) | (s.pwdata & byte_mask(s.pstrb))
+            return (merged >> 8 & 7) >= SPY_BUFFERS
+        if reg.name == "CAPTURE_CTRL" and write:
+            arm = s.pstrb & 1 and s.pwdata & 1
+            abort = s.pstrb & 1 and s.pwdata >> 1 & 1
+            return bool(arm and not abort and status["busy"])
+        return False
+
+    def spy_ctrl_bits(self):
+        ctrl = self.spy[REG["CAPTURE_CTRL"].offset]
+        play = self.spy[REG["PLAYBACK_CTRL"].offset]
+        return pack_fields(
+            SPY_CTRL_LAYOUT,
+            arm=self.spy_arm,
+            stop=self.spy_stop,
+            mode=ctrl >> 4 & 3,
+            bx=self.spy[REG["CAPTURE_BX"].offset],
+            mask=self.spy[REG["CAPTURE_MASK"].offset],
+            play_enable=play & 1,
+            play_bank=play >> 1 & 1,
+            play_rewrite=play >> 2 & 1,
+            play_bx=self.spy[REG["PLAYBACK_BX"].offset],
+        )
+
+    def spy_place(self):
+        step = self.spy_step
+        return {"buffer": self.spy_buffer, "word": step >> 1, "half": step & 1}
+
+    def spy_advance(self):
+        offset = REG["SPY_ADDR"].offset
+        self.spy[offset] = (self.spy[offset] & ~(SPY_STEPS - 1)) | (self.spy_step + 1) % SPY_STEPS
 
     def read(self, address, s):
         reg = self.lookup(address)
         if reg is None or reg.name in ("CTRL", "COMMIT", "HIST_CTRL"):
             return 0
+        if reg.name == "CAPTURE_STATUS":
+            return status_word(reg.name, CAPTURE_STATUS_SOURCE, s.spy_status)
+        if reg.name == "PLAYBACK_STATUS":
+            return status_word(reg.name, PLAYBACK_STATUS_SOURCE, s.spy_status)
+        if reg.name == "SPY_DATA":
+            return s.spy_read["data"] if self.spy_accept else 0
+        if reg.offset in self.spy:
+            return self.spy[reg.offset]
         if reg.access == "S":
             return self.shadow[reg.offset]
         if reg.name == "STATUS":
@@ -610,15 +800,44 @@ class RegisterModel:
 
     def step(self, s, stats):
         """Advance over the rising edge that ends the sampled cycle s."""
-        amounts = unpack_increments(s.rx, s.region, s.event, s.pup_event, s.halo_rx, s.halo, s.jet, s.tau)
+        amounts = unpack_increments(
+            s.rx, s.region, s.event, s.pup_event, s.halo_rx, s.halo, s.jet, s.tau, s.spy_cnt
+        )
         clear = False
         commit = False
         swap = False
         ready = self.ready(s)
+        arm = stop = 0
+        pulse = None
+
+        # A SPY_DATA read is decided where its request is taken: in the setup phase, or in the
+        # first cycle after reset of an access phase under way. Its buffer read follows in the
+        # first access cycle after that, a0.
+        request = s.psel and (not s.penable or (self.access_cycles == 0 and not self.out_of_reset))
+        first = s.psel and s.penable and self.out_of_reset and self.access_cycles == int(self.late())
+        spy_read = s.psel and s.penable and not s.pwrite and is_spy_data(s.paddr)
+        if spy_read and first and self.spy_accept and not ready:
+            pulse = {"read": 1, "write": 0, **self.spy_place(), "flags": self.spy[REG["SPY_FLAGS"].offset]}
+
         if s.psel and s.penable and ready:
             reg = self.lookup(s.paddr)
-            if self.error(s.paddr, s.pwrite):
+            if self.error(s.paddr, s.pwrite, s):
                 amounts[REG["APB_ERRORS"].offset] = 1
+            elif reg.name == "SPY_DATA" and s.pwrite:
+                flags = self.spy[REG["SPY_FLAGS"].offset]
+                pulse = {"read": 0, "write": 1, **self.spy_place(), "data": s.pwdata, "flags": flags}
+                self.spy_advance()
+            elif reg.name == "SPY_DATA":
+                if self.spy_buffer < SPY_LINK_BUFFERS and self.spy_step % 2 == 0:
+                    self.spy[REG["SPY_FLAGS"].offset] = s.spy_read["flags"]
+                self.spy_advance()
+            elif s.pwrite and reg.offset in self.spy:
+                keep = byte_mask(s.pstrb)
+                merged = (self.spy[reg.offset] & ~keep) | (s.pwdata & keep)
+                self.spy[reg.offset] = merged & SPY_RW[reg.offset]
+                if reg.name == "CAPTURE_CTRL" and s.pstrb & 1:
+                    stop = s.pwdata >> 1 & 1
+                    arm = s.pwdata & 1 & ~stop
             elif s.pwrite and reg.access == "S":
                 keep = byte_mask(s.pstrb)
                 merged = (self.shadow[reg.offset] & ~keep) | (s.pwdata & keep)
@@ -633,6 +852,10 @@ class RegisterModel:
                 keep = byte_mask(s.pstrb)
                 self.hist_widths = ((self.hist_widths & ~keep) | (s.pwdata & keep)) & reg.mask
         self.hist_swap = swap
+        self.spy_arm, self.spy_stop, self.spy_pulse = arm, stop, pulse
+        if request:
+            link = self.spy_buffer < SPY_LINK_BUFFERS
+            self.spy_accept = not (link and s.spy_status["play_on"])
         if s.psel and s.penable and not ready:
             if self.access_cycles == 0:
                 self.access_late = not self.out_of_reset
@@ -670,6 +893,7 @@ class RegisterModel:
             stats["clear_meets_both_lanes"] += int(main and pup)
             stats["clear_meets_jet"] += int(any(amounts[REG[name].offset] for name in JET_COUNTERS))
             stats["clear_meets_tau"] += int(any(amounts[REG[name].offset] for name in TAU_COUNTERS))
+            stats["clear_meets_spy"] += int(any(amounts[REG[name].offset] for name in SPY_COUNTERS))
         stats["saturated"] += sum(1 for c in self.counters.values() if c == COUNTER_MAX)
         self.out_of_reset = True
 
@@ -705,6 +929,9 @@ class Sample:
     hist_pending: int
     frozen_widths: int
     frozen_events: int
+    spy_status: dict
+    spy_read: dict
+    spy_cnt: int
 
 
 class Scoreboard:
@@ -729,6 +956,15 @@ class Scoreboard:
         assert len(dut.jet_cnt_i) == sum(width for _, width in JET_CNT_LAYOUT), "jet_cnt_t width"
         assert len(dut.tau_cfg_o) == sum(field_of(r, f).width for r, f in TAU_CFG_LAYOUT), "tau_cfg_t width"
         assert len(dut.tau_cnt_i) == sum(width for _, width in TAU_CNT_LAYOUT), "tau_cnt_t width"
+        for port, layout in [
+            (dut.spy_status_i, SPY_STATUS_LAYOUT),
+            (dut.spy_ctrl_o, SPY_CTRL_LAYOUT),
+            (dut.spy_access_o, SPY_ACCESS_LAYOUT),
+            (dut.spy_read_i, SPY_READ_LAYOUT),
+            (dut.spy_cnt_i, SPY_CNT_LAYOUT),
+        ]:
+            assert len(port) == sum(width for _, width in layout), f"{port._name} width"
+        self.default_spy_ctrl = RegisterModel().spy_ctrl_bits()
 
     def sample(self):
         d = self.dut
@@ -756,6 +992,9 @@ class Scoreboard:
             hist_pending=value_of(d.hist_pending_i),
             frozen_widths=value_of(d.hist_frozen_widths_i),
             frozen_events=value_of(d.hist_frozen_events_i),
+            spy_status=unpack_fields(value_of(d.spy_status_i), SPY_STATUS_LAYOUT),
+            spy_read=unpack_fields(value_of(d.spy_read_i), SPY_READ_LAYOUT),
+            spy_cnt=value_of(d.spy_cnt_i),
         )
 
     def expect(self, what, actual, expected):
@@ -781,6 +1020,9 @@ class Scoreboard:
                 self.expect("hist_swap_o in reset", value_of(d.hist_swap_o), 0)
                 self.expect("hist_widths_o in reset", value_of(d.hist_widths_o), HIST_WIDTHS_RESET)
                 self.expect("hist_read_o in reset", value_of(d.hist_read_o), 0)
+                self.expect("spy_ctrl_o in reset", value_of(d.spy_ctrl_o), self.default_spy_ctrl)
+                access = unpack_fields(value_of(d.spy_access_o), SPY_ACCESS_LAYOUT)
+                self.expect("spy_access_o pulses in reset", access["read"] | access["write"], 0)
                 continue
 
             s = self.sample()
@@ -805,11 +1047,12 @@ class Scoreboard:
             self.expect("jet_cfg_o", value_of(d.jet_cfg_o), m.jet_cfg_bits())
             self.expect("tau_cfg_o", value_of(d.tau_cfg_o), m.tau_cfg_bits())
             self.stats["commit_now"] += int(m.commit_now)
+            self.check_spy(s)
 
             if s.psel and s.penable:
                 if ready:
                     where = f"{'write' if s.pwrite else 'read'} 0x{s.paddr:03x}"
-                    error = m.error(s.paddr, s.pwrite)
+                    error = m.error(s.paddr, s.pwrite, s)
                     self.expect(f"pslverr_o on {where}", value_of(d.pslverr_o), int(error))
                     self.stats["accesses"] += 1
                     self.stats["errors"] += int(error)
@@ -818,9 +1061,29 @@ class Scoreboard:
                         self.expect(f"prdata_o on {where}", value_of(d.prdata_o), expected)
                         self.stats["reads"] += 1
                         self.stats["window_reads"] += int(in_window(s.paddr))
+                    if is_spy_data(s.paddr):
+                        kind = "spy_data_reads" if not s.pwrite else "spy_data_writes"
+                        self.stats[kind if not error else kind.replace("data", "refused")] += 1
+                        self.stats["late_spy_reads"] += int(not s.pwrite and not error and m.access_late)
                 else:
                     self.stats["waited_accesses"] += 1
             m.step(s, self.stats)
+
+    def check_spy(self, s):
+        d, m = self.dut, self.model
+        self.expect("spy_ctrl_o", value_of(d.spy_ctrl_o), m.spy_ctrl_bits())
+        self.stats["spy_arms"] += m.spy_arm
+        self.stats["spy_stops"] += m.spy_stop
+        access = unpack_fields(value_of(d.spy_access_o), SPY_ACCESS_LAYOUT)
+        pulse = m.spy_pulse or {"read": 0, "write": 0}
+        for name, value in pulse.items():
+            self.expect(f"spy_access_o.{name}", access[name], value)
+        if m.spy_pulse:
+            self.stats["spy_pulses"] += 1
+        # gpf_spy answers exactly in the sixth access cycle, as the stand-in plays it
+        waits = m.waits(s)
+        last = s.psel and s.penable and is_spy_data(s.paddr) and waits > 0 and m.access_cycles == waits
+        self.expect("spy_read_i.valid", s.spy_read["valid"], int(bool(last)))
 
 
 async def arm_reset(dut):
@@ -838,6 +1101,9 @@ class Bench:
         self.halo_rng = random.Random(0x4A1)  # apart, so the other draws keep their sequence
         self.jet_rng = random.Random(0x1E7)
         self.tau_rng = random.Random(0x7A0)
+        self.spy_rng = random.Random(0x5B7)
+        self.spy_status = {name: 0 for name, _ in SPY_STATUS_LAYOUT}
+        self.spy_returned = []  # (data, flags) of every answer of the gpf_spy stand-in
         dut.rst_ni.value = 0
         for name in (
             "commit_take_i",
@@ -857,6 +1123,9 @@ class Bench:
             "hist_read_data_i",
             "hist_pending_i",
             "hist_frozen_events_i",
+            "spy_status_i",
+            "spy_read_i",
+            "spy_cnt_i",
         ):
             getattr(dut, name).value = 0
         dut.hist_frozen_widths_i.value = HIST_WIDTHS_RESET
@@ -899,6 +1168,7 @@ class Bench:
         await RisingEdge(self.dut.clk_i)
         cocotb.start_soon(self.scoreboard.run())
         cocotb.start_soon(self.hist_standin())
+        cocotb.start_soon(self.spy_standin())
         await self.reset(4)
 
     async def hist_standin(self):
@@ -918,6 +1188,34 @@ class Bench:
             else:
                 dut.hist_read_data_i.value = self.bins[request[0]][request[1]]
             request = seen
+
+    async def spy_standin(self):
+        """Play gpf_spy's read port: the read pulse of cycle a1 is answered with valid high in a5,
+        with fresh random data and flags. In every other cycle valid is low and the data noise."""
+        dut = self.dut
+        rng = random.Random(0x5C1)
+        countdown = []
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            live = value_of(dut.rst_ni) == 1
+            pulse = live and unpack_fields(value_of(dut.spy_access_o), SPY_ACCESS_LAYOUT)["read"]
+            await RisingEdge(dut.clk_i)
+            countdown = [c - 1 for c in countdown] if live else []
+            if pulse:
+                countdown.append(SPY_READ_WAITS - 2)
+            data, flags = rng.getrandbits(32), rng.getrandbits(3)
+            if 0 in countdown:
+                countdown.remove(0)
+                self.spy_returned.append((data, flags))
+                dut.spy_read_i.value = pack_fields(SPY_READ_LAYOUT, valid=1, data=data, flags=flags)
+            else:
+                dut.spy_read_i.value = pack_fields(SPY_READ_LAYOUT, data=data, flags=flags)
+
+    def set_spy_status(self, **fields):
+        """Change the gpf_spy status fields named, keeping the others. Call after a rising edge."""
+        self.spy_status.update(fields)
+        self.dut.spy_status_i.value = pack_fields(SPY_STATUS_LAYOUT, **self.spy_status)
 
     async def fill_bins(self, rng):
         """New frozen bank content, changed in place so the model sees it too. Call between accesses.
@@ -1007,6 +1305,7 @@ async def drive_increments(bench, density, stop):
         dut.halo_rx_cnt_i.value, dut.halo_cnt_i.value = random_halo(bench.halo_rng, density)
         dut.jet_cnt_i.value = random_jet(bench.jet_rng, density)
         dut.tau_cnt_i.value = random_tau(bench.tau_rng, density)
+        dut.spy_cnt_i.value = random_spy_cnt(bench.spy_rng, density)
         if bench.rng.random() < 0.05:
             dut.locked_i.value = bench.rng.getrandbits(1)
             dut.expected_bx_i.value = bench.rng.randrange(3564)
@@ -1018,6 +1317,7 @@ async def drive_increments(bench, density, stop):
     dut.halo_cnt_i.value = 0
     dut.jet_cnt_i.value = 0
     dut.tau_cnt_i.value = 0
+    dut.spy_cnt_i.value = 0
 
 
 async def saturate(bench, names, counters, margin, reads, address):
@@ -1063,6 +1363,9 @@ async def trace_accesses(bench, accesses, after=3):
                 "hist": value_of(dut.hist_read_hist_o),
                 "bin": value_of(dut.hist_read_bin_o),
                 "read_data": value_of(dut.u_regs.read_data),
+                "spy_ctrl": unpack_fields(value_of(dut.spy_ctrl_o), SPY_CTRL_LAYOUT),
+                "spy_access": unpack_fields(value_of(dut.spy_access_o), SPY_ACCESS_LAYOUT),
+                "spy_valid": unpack_fields(value_of(dut.spy_read_i), SPY_READ_LAYOUT)["valid"],
             }
         )
 
@@ -1079,13 +1382,13 @@ async def trace_accesses(bench, accesses, after=3):
         record(index, "setup")
         await RisingEdge(clk)
         dut.penable_i.value = 1
-        for _ in range(8):
+        for _ in range(10):
             await FallingEdge(clk)
             await ReadOnly()
             record(index, "access")
             if trace[-1]["pready"]:
                 break
-        assert trace[-1]["pready"], f"access {index} at 0x{address:03x} still waits after 8 cycles"
+        assert trace[-1]["pready"], f"access {index} at 0x{address:03x} still waits after 10 cycles"
         await RisingEdge(clk)
     dut.psel_i.value = 0
     dut.penable_i.value = 0
@@ -1109,11 +1412,15 @@ async def reset_values(dut):
     await bench.start()
     for reg in REGISTERS + WINDOW:
         value = await bench.read(reg.offset)
-        assert value == reg.reset, f"{reg.name} reset value 0x{value:08x}, expected 0x{reg.reset:08x}"
+        # Buffer words are not reset, so SPY_DATA returns what the gpf_spy stand-in gave
+        expected = bench.spy_returned[-1][0] if reg.name == "SPY_DATA" else reg.reset
+        assert value == expected, f"{reg.name} reset value 0x{value:08x}, expected 0x{expected:08x}"
     assert await bench.read("ID") == 0x47504643
-    assert await bench.read("VERSION") == 0x00010500
+    assert await bench.read("VERSION") == 0x00010600
+    assert await bench.read("CAPTURE_CTRL") == 0x10, "MODE resets to 1"
+    assert await bench.read("CAPTURE_MASK") == 0xFFFFF
     assert value_of(dut.hist_widths_o) == 0x6A01
-    await bench.finish(reads=len(REGISTERS) + len(WINDOW) + 2, window_reads=len(WINDOW))
+    await bench.finish(reads=len(REGISTERS) + len(WINDOW) + 4, window_reads=len(WINDOW), spy_data_reads=1)
 
 
 @cocotb.test()
@@ -1375,7 +1682,7 @@ async def pup_settings_commit(dut):
     await bench.finish(commit_now=1, errors=errors)
 
 
-async def ctrl_clear_with(bench, event, pup_event, jet=0, tau=0):
+async def ctrl_clear_with(bench, event, pup_event, jet=0, tau=0, spy=0):
     """CTRL.CNT_CLEAR written by hand, with the framers reporting in its access phase."""
     dut = bench.dut
     await RisingEdge(dut.clk_i)
@@ -1391,6 +1698,7 @@ async def ctrl_clear_with(bench, event, pup_event, jet=0, tau=0):
     dut.pup_event_cnt_i.value = pup_event
     dut.jet_cnt_i.value = jet
     dut.tau_cnt_i.value = tau
+    dut.spy_cnt_i.value = spy
     await RisingEdge(dut.clk_i)
     dut.psel_i.value = 0
     dut.penable_i.value = 0
@@ -1399,6 +1707,7 @@ async def ctrl_clear_with(bench, event, pup_event, jet=0, tau=0):
     dut.pup_event_cnt_i.value = 0
     dut.jet_cnt_i.value = 0
     dut.tau_cnt_i.value = 0
+    dut.spy_cnt_i.value = 0
 
 
 @cocotb.test()
@@ -2169,6 +2478,370 @@ async def counter_saturation(dut):
     assert stats["saturated_increment"] >= 100
     assert stats["clear_saturated"] >= 1
 
+# CAPTURE AND PLAYBACK
+SPY_SETTINGS = ["CAPTURE_CTRL", "CAPTURE_BX", "CAPTURE_MASK", "PLAYBACK_CTRL", "PLAYBACK_BX", "SPY_ADDR", "SPY_FLAGS"]
+
+
+def spy_address(buffer, word, half=0):
+    return buffer << 8 | word << 1 | half
+
+
+def pulses(trace, kind):
+    return [i for i, t in enumerate(trace) if t["spy_access"][kind]]
+
+
+@cocotb.test()
+async def spy_registers(dut):
+    """Capture and playback settings: strobes, kept bits, timing on spy_ctrl_o, ARM and ABORT, and no
+    guard by COMMIT_BUSY."""
+    bench = Bench(dut, 30_000)
+    await bench.start()
+    rng = bench.rng
+    kept = {name: REG[name].mask for name in SPY_SETTINGS}
+    kept["CAPTURE_CTRL"] = field_mask(REG["CAPTURE_CTRL"], "mode")  # ARM and ABORT read 0
+    values = {name: REG[name].reset & kept[name] for name in SPY_SETTINGS}
+    errors = 0
+
+    async def write_random(name):
+        nonlocal errors
+        data, strobe = rng.getrandbits(32), rng.randrange(16)
+        if name == "CAPTURE_CTRL":
+            data &= ~1  # arms are checked below
+        keep = byte_mask(strobe)
+        merged = (values[name] & ~keep) | (data & keep)
+        refused = name == "SPY_ADDR" and merged >> 8 & 7 >= 6
+        await bench.write(REG[name].offset | rng.randrange(4), data, strobe, error=refused)
+        errors += int(refused)
+        if not refused:
+            values[name] = merged & kept[name]
+        assert await bench.read(name) == values[name], name
+
+    for name in SPY_SETTINGS:
+        data = WORD_MASK & ~(0x700 if name == "SPY_ADDR" else 0) & ~(1 if name == "CAPTURE_CTRL" else 0)
+        await bench.write(name, data)
+        values[name] = data & kept[name]
+        assert await bench.read(name) == values[name], name
+    for _ in range(300):
+        await write_random(rng.choice(SPY_SETTINGS))
+
+    # Accepted while COMMIT_BUSY reads 1, unlike the shadow registers
+    await bench.pulse(evt_start_i=1)
+    await bench.write("COMMIT", 1)
+    assert await bench.read("STATUS") & STATUS_BUSY
+    for _ in range(100):
+        await write_random(rng.choice(SPY_SETTINGS))
+    await bench.write("REGION_HALO", 0, error=True)
+    errors += 1
+
+    # A write in access cycle C shows on spy_ctrl_o from C + 1, and ARM and ABORT pulse there
+    await bench.write("CAPTURE_BX", 0x123)
+    ctrl, bx = REG["CAPTURE_CTRL"].offset, REG["CAPTURE_BX"].offset
+    trace = await trace_accesses(bench, [(bx, True, 0xA5A, 0xF), (ctrl, True, 0x31, 0x1), (ctrl, True, 0x02, 0x1)])
+    assert [t["spy_ctrl"]["bx"] for t in trace] == [0x123, 0x123] + [0xA5A] * 7
+    assert [t["spy_ctrl"]["mode"] for t in trace[3:5]] == [values["CAPTURE_CTRL"] >> 4, 3]
+    assert [t["spy_ctrl"]["arm"] for t in trace] == [0, 0, 0, 0, 1, 0, 0, 0, 0]
+    assert [t["spy_ctrl"]["stop"] for t in trace] == [0, 0, 0, 0, 0, 0, 1, 0, 0]
+    assert not any(t["pslverr"] for t in trace)
+
+    # ARM while BUSY reads 1 is refused and changes nothing. With ABORT it is an abort.
+    await RisingEdge(dut.clk_i)
+    bench.set_spy_status(busy=1)
+    accesses = [(ctrl, True, 0x21, 0xF), (ctrl, True, 0x23, 0xF), (ctrl, True, 0x12, 0x1), (ctrl, True, 0x01, 0x2)]
+    trace = await trace_accesses(bench, accesses)
+    errors += 1
+    assert [access_cycles(trace, i)[0]["pslverr"] for i in range(4)] == [1, 0, 0, 0]
+    assert not any(t["spy_ctrl"]["arm"] for t in trace)
+    assert [t["spy_ctrl"]["stop"] for t in trace] == [0, 0, 0, 0, 1, 0, 1, 0, 0, 0, 0]
+    assert [t["spy_ctrl"]["mode"] for t in trace] == [0, 0, 0, 0, 2, 2, 1, 1, 1, 1, 1]
+    assert await bench.read("CAPTURE_CTRL") == 0x10
+
+    # Once BUSY reads 0 the arm is taken
+    await RisingEdge(dut.clk_i)
+    bench.set_spy_status(busy=0)
+    trace = await trace_accesses(bench, [(ctrl, True, 0x01, 0x1)])
+    assert [t["spy_ctrl"]["arm"] for t in trace] == [0, 0, 1, 0, 0]
+    assert await bench.read("APB_ERRORS") == errors
+    await bench.finish(spy_arms=2, spy_stops=3, errors=errors)
+
+
+@cocotb.test()
+async def spy_status_reads(dut):
+    """CAPTURE_STATUS and PLAYBACK_STATUS show gpf_spy's status in the access cycle."""
+    bench = Bench(dut, 10_000)
+    await bench.start()
+    rng = bench.rng
+    for _ in range(300):
+        await RisingEdge(dut.clk_i)
+        f = {name: rng.getrandbits(width) for name, width in SPY_STATUS_LAYOUT}
+        bench.set_spy_status(**f)
+        capture = f["armed"] | f["marked"] << 1 | f["done"] << 2 | f["busy"] << 3 | f["aborted"] << 4
+        capture |= f["late"] << 5 | f["bank"] << 6 | f["mode"] << 8 | f["landed"] << 12 | f["dropped"] << 16
+        capture |= f["bx"] << 20
+        playback = f["play_on"] | f["play_source"] << 1 | f["play_bank"] << 2 | f["play_bx"] << 16
+        assert await bench.read("CAPTURE_STATUS") == capture
+        assert await bench.read("PLAYBACK_STATUS") == playback
+    await bench.finish(reads=600)
+
+
+@cocotb.test()
+async def spy_data_access(dut):
+    """SPY_DATA reads wait five cycles, writes none, and each access steps the address by one half."""
+    bench = Bench(dut, 40_000)
+    await bench.start()
+    rng = bench.rng
+    data = REG["SPY_DATA"].offset
+
+    # Low half of a link word: the read pulse in a1, the answer and the flags in a5
+    await bench.write("SPY_ADDR", spy_address(2, 37))
+    await bench.write("SPY_FLAGS", 0x5)
+    trace = await trace_accesses(bench, [(data, False, 0, 0)])
+    access = access_cycles(trace, 0)
+    assert [t["pready"] for t in access] == [0, 0, 0, 0, 0, 1]
+    assert [t["spy_valid"] for t in access] == [0, 0, 0, 0, 0, 1]
+    assert pulses(trace, "read") == [2] and not pulses(trace, "write")
+    pulse = trace[2]["spy_access"]
+    assert (pulse["buffer"], pulse["word"], pulse["half"], pulse["flags"]) == (2, 37, 0, 0x5)
+    word, flags = bench.spy_returned[-1]
+    assert access[5]["prdata"] == word and access[5]["pslverr"] == 0
+    assert await bench.read("SPY_FLAGS") == flags
+    assert await bench.read("SPY_ADDR") == spy_address(2, 37, 1)
+
+    # The high half and the frame buffers leave SPY_FLAGS alone
+    await bench.write("SPY_FLAGS", flags ^ 7)
+    assert await bench.read("SPY_DATA") == bench.spy_returned[-1][0]
+    assert await bench.read("SPY_FLAGS") == flags ^ 7
+    assert await bench.read("SPY_ADDR") == spy_address(2, 38)
+    await bench.write("SPY_ADDR", spy_address(4, 10))
+    assert await bench.read("SPY_DATA") == bench.spy_returned[-1][0]
+    assert await bench.read("SPY_FLAGS") == flags ^ 7
+    assert await bench.read("SPY_ADDR") == spy_address(4, 10, 1)
+
+    # Writes have no wait state and pulse in the next cycle with the data and SPY_FLAGS
+    await bench.write("SPY_ADDR", spy_address(1, 5))
+    await bench.write("SPY_FLAGS", 0x3)
+    trace = await trace_accesses(bench, [(data, True, 0xDEAD_BEEF, 0xF), (data, True, 0x0123_4567, 0x3)])
+    assert [len(access_cycles(trace, i)) for i in range(2)] == [1, 1]
+    assert pulses(trace, "write") == [2, 4] and not pulses(trace, "read")
+    for index, half, value in [(2, 0, 0xDEAD_BEEF), (4, 1, 0x0123_4567)]:
+        pulse = trace[index]["spy_access"]
+        assert (pulse["buffer"], pulse["word"], pulse["half"]) == (1, 5, half)
+        assert (pulse["data"], pulse["flags"]) == (value, 0x3)
+    assert await bench.read("SPY_ADDR") == spy_address(1, 6)
+
+    # Word 127 steps to word 0 of the same buffer
+    await bench.write("SPY_ADDR", spy_address(3, 127, 1))
+    await bench.write("SPY_DATA", 0)
+    assert await bench.read("SPY_ADDR") == spy_address(3, 0)
+    await bench.write("SPY_ADDR", spy_address(5, 127, 1))
+    await bench.read("SPY_DATA")
+    assert await bench.read("SPY_ADDR") == spy_address(5, 0)
+
+    # Runs of reads and writes, queued back to back
+    for _ in range(12):
+        buffer = rng.randrange(SPY_BUFFERS)
+        step = rng.randrange(SPY_STEPS)
+        await bench.write("SPY_ADDR", buffer << 8 | step)
+        count = rng.randrange(1, 60)
+        for _ in range(count):
+            if buffer < SPY_LINK_BUFFERS and rng.random() < 0.5:
+                bench.apb.write_nowait(data, rng.getrandbits(32))
+            else:
+                bench.apb.read_nowait(data)
+        await bench.apb.wait()
+        bench.apb.clear()
+        assert await bench.read("SPY_ADDR") == buffer << 8 | (step + count) % SPY_STEPS
+    await bench.finish(spy_data_reads=100, spy_data_writes=50, spy_pulses=250)
+
+
+@cocotb.test()
+async def spy_refusals(dut):
+    """Every refusal of the buffer access and of SPY_ADDR: no wait state, pslverr_o, APB_ERRORS, no effect."""
+    bench = Bench(dut, 20_000)
+    await bench.start()
+    data = REG["SPY_DATA"].offset
+    errors = 0
+
+    async def refused(accesses):
+        nonlocal errors
+        before = await bench.read("SPY_ADDR")
+        trace = await trace_accesses(bench, accesses)
+        for index in range(len(accesses)):
+            access = access_cycles(trace, index)
+            assert [(t["pready"], t["pslverr"], t["prdata"]) for t in access] == [(1, 1, 0)], f"access {index}"
+        assert not pulses(trace, "read") and not pulses(trace, "write")
+        assert not any(t["spy_valid"] for t in trace)
+        assert await bench.read("SPY_ADDR") == before
+        errors += len(accesses)
+
+    # Playback owns the read port of the link buffers, the trace the write port
+    await bench.write("SPY_ADDR", spy_address(0, 9))
+    await RisingEdge(dut.clk_i)
+    bench.set_spy_status(play_on=1)
+    await refused([(data, False, 0, 0), (data, True, 1, 0xF), (data, True, 2, 0x0)])
+    await RisingEdge(dut.clk_i)
+    bench.set_spy_status(play_on=0, armed=1)
+    await refused([(data, True, 3, 0xF)])
+    await bench.read("SPY_DATA")
+    assert await bench.read("SPY_ADDR") == spy_address(0, 9, 1)
+
+    # Frame buffers are read-only, and playback does not own them
+    await RisingEdge(dut.clk_i)
+    bench.set_spy_status(play_on=1, armed=0)
+    await bench.write("SPY_ADDR", spy_address(4, 20))
+    await refused([(data, True, 4, 0xF)])
+    await bench.read("SPY_DATA")
+    await RisingEdge(dut.clk_i)
+    bench.set_spy_status(play_on=0)
+    await bench.write("SPY_ADDR", spy_address(5, 127, 1))
+    await refused([(data, True, 5, 0xF)])
+
+    # Buffer numbers 6 and 7, unless byte 1 is not written
+    spy_addr = REG["SPY_ADDR"].offset
+    await refused([(spy_addr, True, 0x600, 0xF), (spy_addr, True, 0x7FF, 0x2)])
+    await bench.write("SPY_ADDR", 0x7FE, strobe=0x1)
+    assert await bench.read("SPY_ADDR") == spy_address(5, 127)
+    await bench.write("SPY_ADDR", 0x2FF, strobe=0x2)
+    assert await bench.read("SPY_ADDR") == spy_address(2, 127)
+
+    # With ON and ARMED low, link words take writes again
+    await bench.write("SPY_DATA", 6)
+    assert await bench.read("SPY_ADDR") == spy_address(2, 127, 1)
+    assert await bench.read("APB_ERRORS") == errors
+    await bench.finish(spy_refused_reads=1, spy_refused_writes=5, errors=errors)
+
+
+@cocotb.test()
+async def spy_read_after_reset(dut):
+    """A SPY_DATA read whose access phase is under way when rst_ni rises has six wait states."""
+    bench = Bench(dut, 4_000)
+    await bench.start()
+    clk = dut.clk_i
+
+    for _ in range(2):
+        await RisingEdge(clk)
+        await Timer(500, "ps")
+        dut.rst_ni.value = 0
+        dut.psel_i.value = 1
+        dut.penable_i.value = 1
+        dut.pwrite_i.value = 0
+        dut.paddr_i.value = REG["SPY_DATA"].offset
+        await bench.idle(3)
+        dut.rst_ni.value = 1
+        record = []
+        for _ in range(10):
+            await FallingEdge(clk)
+            await ReadOnly()
+            access = unpack_fields(value_of(dut.spy_access_o), SPY_ACCESS_LAYOUT)
+            record.append((value_of(dut.pready_o), access["read"], value_of(dut.prdata_o), value_of(dut.pslverr_o)))
+            if value_of(dut.pready_o):
+                break
+        await RisingEdge(clk)
+        dut.psel_i.value = 0
+        dut.penable_i.value = 0
+        assert [r[0] for r in record] == [0, 0, 0, 0, 0, 0, 1], "pready_o after reset"
+        assert [r[1] for r in record] == [0, 0, 1, 0, 0, 0, 0], "read pulse after reset"
+        assert record[-1][2:] == (bench.spy_returned[-1][0], 0)
+        assert await bench.read("SPY_ADDR") == spy_address(0, 0, 1)
+    await bench.finish(late_spy_reads=2)
+
+
+@cocotb.test()
+async def spy_counters(dut):
+    """CAPTURES, PLAY_CADENCES and PLAY_DISCARDED: increments, a clear in their cycle, saturation."""
+    bench = Bench(dut, 8_000)
+    await bench.start()
+    rng = bench.rng
+
+    counts = Counter()
+    for _ in range(200):
+        fields = {name: rng.getrandbits(width) for name, width in SPY_CNT_LAYOUT}
+        await bench.pulse(spy_cnt_i=pack_fields(SPY_CNT_LAYOUT, **fields))
+        counts["CAPTURES"] += fields["captured"]
+        counts["PLAY_CADENCES"] += fields["played"]
+        for n in range(NUM_LINKS):
+            counts[f"PLAY_DISCARDED[{n}]"] += fields["discarded"] >> n & 1
+    for name in SPY_COUNTERS:
+        assert await bench.read(name) == counts[name], name
+    for reg in COUNTER_REGS:
+        if reg.name not in SPY_COUNTERS:
+            assert await bench.read(reg.offset) == 0, reg.name
+
+    # A clear in the cycle of an increment keeps that increment
+    await ctrl_clear_with(bench, 0, 0, spy=pack_fields(SPY_CNT_LAYOUT, captured=1, discarded=0b1010))
+    expected = {"CAPTURES": 1, "PLAY_CADENCES": 0, "PLAY_DISCARDED[0]": 0}
+    expected.update({"PLAY_DISCARDED[1]": 1, "PLAY_DISCARDED[2]": 0, "PLAY_DISCARDED[3]": 1})
+    for name, value in expected.items():
+        assert await bench.read(name) == value, name
+
+    await saturate(
+        bench,
+        SPY_COUNTERS,
+        dut.u_regs.u_counters.gen_spy,
+        lambda name: rng.randrange(1, 40),
+        300,
+        lambda: rng.choice(SPY_COUNTERS),
+    )
+    await bench.finish(saturated_increments=100, clears=1, clear_meets_spy=1)
+
+
+@cocotb.test()
+async def spy_traffic(dut):
+    """Random capture and playback accesses against a changing gpf_spy status, with resets, checked by the
+    scoreboard in every cycle."""
+    bench = Bench(dut, 80_000)
+    await bench.start()
+    rng = bench.rng
+    stop = {"now": False}
+    task = cocotb.start_soon(drive_increments(bench, 0.2, stop))
+    spy_regs = [REG[name] for name in SPY_SETTINGS + ["CAPTURE_STATUS", "PLAYBACK_STATUS", "SPY_DATA"]]
+
+    for _ in range(6):
+        accesses = []
+        for _ in range(rng.randrange(60, 120)):
+            choice = rng.random()
+            if choice < 0.25:
+                accesses.append((REG["SPY_DATA"].offset, False, 0, 0))
+            elif choice < 0.4:
+                accesses.append((REG["SPY_DATA"].offset, True, rng.getrandbits(32), rng.randrange(16)))
+            elif choice < 0.5:
+                buffer = rng.choice([0, 1, 2, 3, 4, 5, 6, 7, 0, 1])
+                accesses.append((REG["SPY_ADDR"].offset, True, buffer << 8 | rng.getrandbits(8), 0xF))
+            elif choice < 0.6:
+                accesses.append((REG["CAPTURE_CTRL"].offset, True, rng.getrandbits(6), rng.randrange(16)))
+            elif choice < 0.75:
+                reg = rng.choice(spy_regs)
+                accesses.append((reg.offset, True, rng.getrandbits(32), rng.randrange(16)))
+            else:
+                accesses.append((rng.choice(spy_regs).offset, False, 0, 0))
+        for start in range(0, len(accesses), 8):
+            await RisingEdge(dut.clk_i)
+            bench.set_spy_status(
+                play_on=int(rng.random() < 0.3), armed=int(rng.random() < 0.3), busy=int(rng.random() < 0.4)
+            )
+            await trace_accesses(bench, accesses[start : start + 8], after=0)
+
+        # Reads queued across a reset, some of them under way when it is released
+        await RisingEdge(dut.clk_i)
+        bench.set_spy_status(play_on=0, armed=0, busy=0)
+        for _ in range(rng.randrange(4, 12)):
+            bench.apb.read_nowait(rng.choice([REG["SPY_DATA"], REG["SPY_ADDR"], REG["CAPTURE_CTRL"]]).offset)
+        await bench.idle(rng.randrange(0, 20))
+        await bench.reset(rng.randrange(1, 4))
+        await bench.apb.wait()
+        bench.apb.clear()
+
+    stop["now"] = True
+    await task
+    await bench.finish(
+        spy_data_reads=100,
+        spy_data_writes=20,
+        spy_refused_reads=10,
+        spy_refused_writes=20,
+        spy_arms=5,
+        spy_stops=5,
+        late_spy_reads=1,
+    )
+
 
 # RUNNERS
 REGS_TESTS = [
@@ -2193,9 +2866,16 @@ REGS_TESTS = [
     "hist_while_busy",
     "first_cycle_after_reset",
     "reset_during_traffic",
+    "spy_registers",
+    "spy_status_reads",
+    "spy_data_access",
+    "spy_refusals",
+    "spy_read_after_reset",
+    "spy_counters",
+    "spy_traffic",
 ]
 UNIT = Path(__file__).resolve().parent
-RTL = ["rtl/gpf_pkg.sv", "rtl/gpf_counter.sv", "rtl/gpf_regs_counters.sv", "rtl/gpf_regs.sv"]
+RTL = ["rtl/gpf_pkg.sv", "rtl/gpf_counter.sv", "rtl/gpf_regs_counters.sv", "rtl/gpf_regs_spy.sv", "rtl/gpf_regs.sv"]
 
 
 def test_regs():
@@ -2243,8 +2923,16 @@ def header_checks():
     for n in range(NUM_LINKS):
         for name in LINK_COUNTERS:
             checks.append((f"GPF_REG_LINK({n}, GPF_LINK_{name})", REG[f"LINK{n}_{name}"].offset))
-    for name in EVENT_COUNTERS + HALO_COUNTERS + JET_COUNTERS + TAU_COUNTERS:
+    for name in EVENT_COUNTERS + HALO_COUNTERS + JET_COUNTERS + TAU_COUNTERS + SPY_COUNTERS[:2]:
         checks.append((f"GPF_REG_{name}", REG[name].offset))
+    for n in range(NUM_LINKS):
+        checks.append((f"GPF_REG_PLAY_DISCARDED({n})", REG[f"PLAY_DISCARDED[{n}]"].offset))
+    modes = ["IMMEDIATE", "NEXT", "CROSSING", "ERROR"]
+    checks += [(f"GPF_CAPTURE_MODE_{name}", mode) for mode, name in enumerate(modes)]
+    checks += [(f"GPF_SPY_BUFFER_LINK({n})", n) for n in range(NUM_LINKS)]
+    checks += [("GPF_SPY_BUFFER_FRAME_A", 4), ("GPF_SPY_BUFFER_FRAME_B", 5), ("GPF_SPY_WORDS", 128)]
+    lanes = ["MAIN", "PUP", "JET", "TAU"]
+    checks += [(f"GPF_SPY_LANE_{name}", lane) for lane, name in enumerate(lanes)]
     checks.append(("GPF_COUNTER_MAX", COUNTER_MAX))
     for reg in WINDOW:
         h, b = reg.array[1]
