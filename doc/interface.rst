@@ -1615,7 +1615,9 @@ Buffers
 There are six buffers of 128 64-bit words. Each link has a link buffer of two
 banks of 48 words. Word ``p`` of bank ``b`` is at buffer word ``64b + p`` and
 holds the link port in one cycle: ``tdata`` and three flags, ``taken``
-(a beat was transferred), ``tuser`` and ``tlast``. One bank is therefore one
+(a beat was transferred), ``tuser`` and ``tlast``. ``tdata``, ``tuser`` and
+``tlast`` are stored as the port shows them, in a cycle without a transfer
+too. One bank is therefore one
 cadence of the port, with phase ``p`` in word ``p``. Buffer words 48 to 63 and
 112 to 127 of a link buffer take data writes and read back what was written,
 but have no flags, which read as 0.
@@ -1647,7 +1649,8 @@ that has not been written since power-up reads an undefined value.
 Capture
 ~~~~~~~
 
-Software writes ``CAPTURE_CTRL`` with a mode and ``ARM``. The mode,
+Software writes ``CAPTURE_CTRL`` with a mode and ``ARM``. Every accepted
+write of ``CAPTURE_CTRL`` with byte 0 strobed sets ``MODE``. The mode,
 ``CAPTURE_BX`` and ``CAPTURE_MASK`` are taken at the arm. An arm written in
 cycle ``C`` is refused with ``pslverr_o`` while ``BUSY`` reads 1. Otherwise
 ``ARMED`` and ``BUSY`` read 1 from cycle ``C + 2``, and ``MARKED``, ``DONE``,
@@ -1693,6 +1696,7 @@ Modes 1 to 3 are the event modes. In them:
   number, so its own bank ``k mod 2`` gets phases 0 to 47 and the other bank
   phases 48 to 95. A loss of lock does not stop the trace: it goes on in the
   same way from the last started event until the next event starts.
+  Events are numbered from 0, the first event after reset.
 - The event at ``P`` is marked when it carries the armed bit, ``ARMED`` still
   reads 1 in cycle ``P + 67``, and its trigger holds. The condition is
   evaluated with the event's link flags as the descriptor holds them at the
@@ -1741,7 +1745,9 @@ frame buffer one cycle after it is formed:
 
 ``LANDED`` bits 0 to 3 are the main, PUPPI, jet and tau lanes, and so are the
 ``DROPPED`` bits. A lane's ``DROPPED`` bit is 1 when its frame of the marked
-event was dropped at its output buffer. The capture ends at a fixed count
+event was dropped at its output buffer. A dropped frame is captured with the
+words it would have had if written, so its header's dropped flag tells of the
+drops before it, not of its own. The capture ends at a fixed count
 after the mark and never waits for a frame: ``DONE`` reads 1 and ``BUSY`` 0
 from cycle ``P + 389``, and ``CAPTURES`` counts once. After the end no buffer
 word is written until the next arm. Events started before a loss of lock
@@ -1755,9 +1761,13 @@ Writing ``ABORT`` in cycle ``C`` while ``BUSY`` reads 1 aborts the capture.
 ``ARMED`` reads 0 and ``ABORTED`` 1 from cycle ``C + 2``, and no buffer word
 is written after cycle ``C + 1``. ``DONE`` stays 0 and ``CAPTURES`` does not
 count. ``BUSY`` reads 1 until cycle ``C + 322`` and 0 from ``C + 323``, so an
-arm is refused until then. This is the end count after the latest mark that
+arm is refused until then. A further abort while ``BUSY`` still reads 1
+starts the count again from its own cycle. A lane whose trailer was not
+written by cycle ``C + 1`` keeps ``LANDED`` and ``DROPPED`` at 0. This is the end count after the latest mark that
 the abort can follow, so no frame of an aborted capture ever lands in a later
-one. An abort while ``BUSY`` reads 0 has no effect. ``ABORT`` and ``ARM``
+one. An abort while ``BUSY`` reads 0 has no effect, and so has an abort in
+the last cycle in which ``BUSY`` reads 1, because the capture ends with that
+cycle. ``ABORT`` and ``ARM``
 written together make an abort, and the arm is ignored.
 
 An abort in cycle ``P + 67`` or earlier leaves the event at ``P`` unmarked.
@@ -1786,8 +1796,8 @@ so a write in cycle ``W`` applies to the cadences whose phase 0 is in cycle
   ``ENABLE`` in cycle ``C``, the first played cadence starts at the first phase
   0 of the timer's grid in cycle ``C + 4`` or later. The grid continues from
   the phase 0 of the latest started event in steps of 48 cycles. That
-  cadence takes the crossing number that the timer expects there, the latest
-  started event's advanced by 6.
+  cadence takes the crossing number of the latest event started by its
+  phase 0 ``Q``, advanced by 6 once.
 - Start, unlocked: when ``LOCKED`` reads 0 in cycle ``C + 1``, playback starts
   its own grid with phase 0 in cycle ``C + 4`` and takes the crossing number
   of ``PLAYBACK_BX``. The timer hunts on the played beats as on link beats and
@@ -1804,6 +1814,12 @@ so a write in cycle ``W`` applies to the cadences whose phase 0 is in cycle
   next cadence whose phase 0 is in cycle ``W + 4`` or later, and the
   receivers take the link ports again from that phase 0.
 - ``PLAY_CADENCES`` counts every played cadence.
+- The start rules apply to a write that changes ``ENABLE`` from 0 to 1 while
+  no cadence is played or waits for its sample. A write that keeps
+  ``ENABLE`` at 1 starts nothing, and a disable and a new enable that both
+  come before a cadence's sample leave playback on its grid.
+- Word ``p`` of a played cadence at ``Q`` is read from the buffer in cycle
+  ``Q + p - 2``.
 
 ``PLAYBACK_STATUS.SOURCE`` reads 1 in exactly the cycles in which the
 receivers take played words. ``ON`` reads 1 in cycle ``t`` when ``ENABLE``
@@ -1837,23 +1853,25 @@ low in the first five cycles of its access phase and high in the sixth,
 which returns the data. A read of the low half of a link buffer word also
 loads ``SPY_FLAGS`` with the word's flags.
 
-A write of the low half of a link buffer word is held. The write of its high
+``SPY_DATA`` writes take all 32 bits, whatever ``pstrb_i`` says. A write of
+the low half of a link buffer word is held, in a register that reset clears. The write of its high
 half stores the held low half, the written high half and the flags of
-``SPY_FLAGS`` as one word, at the rising edge that ends its access phase.
-Writes have no wait states.
+``SPY_FLAGS`` as one word. Writes have no wait states.
 
 These accesses are refused with ``pslverr_o``, have no wait state, no effect
 on the buffers or the address, and count in ``APB_ERRORS``:
 
-- a read of a link buffer while ``PLAYBACK_STATUS.ON`` reads 1, because
-  playback owns the read port,
+- a read of a link buffer while ``PLAYBACK_STATUS.ON`` reads 1 in the
+  read's setup cycle, the cycle before its access phase, because playback
+  owns the read port and the wait states are decided there,
 - a write of either half of a link buffer word while ``ON`` or
   ``CAPTURE_STATUS.ARMED`` reads 1, because the trace owns the write port,
 - a write to a frame buffer,
 - a write of ``SPY_ADDR`` with a buffer number of 6 or 7,
 - an ``ARM`` while ``BUSY`` reads 1.
 
-A refused write leaves the held low half unchanged.
+A refused write leaves the held low half unchanged, and a refused read
+returns 0.
 
 Software sequences
 ~~~~~~~~~~~~~~~~~~
@@ -2525,7 +2543,7 @@ Where requests meet
    * - ``ABORT`` in cycle ``C`` and the mark of the event at ``P``
      - ``C <= P + 67``: no event is marked. ``C >= P + 68``: ``MARKED``
        reads 1, and no word is written after ``C + 1``
-   * - ``ARM`` while ``BUSY`` reads 1, ``ABORT`` included
+   * - ``ARM`` without ``ABORT`` while ``BUSY`` reads 1
      - Refused with ``pslverr_o`` and counted. Mode and status unchanged
    * - ``ARM`` and ``ABORT`` in one write
      - An abort. No error
@@ -2542,8 +2560,9 @@ Where requests meet
      - The read returns the old word
    * - Link buffer write while ``ARMED`` or ``ON`` reads 1
      - Refused with ``pslverr_o`` and counted
-   * - Link buffer read while ``ON`` reads 1
-     - Refused with ``pslverr_o`` and counted
+   * - Link buffer read while ``ON`` reads 1 in its setup cycle
+     - Refused with ``pslverr_o`` and counted, even when ``ON`` falls to 0 in
+       its access cycle
    * - ``PLAYBACK_CTRL`` written in cycle ``W`` and a cadence at phase 0 ``Q``
      - The write applies to that cadence when ``Q >= W + 4``
    * - ``ENABLE`` written while the timer is locked, less than 4 cycles before

@@ -15,6 +15,7 @@ rtl/gpf_regionizer.sv
 rtl/gpf_region_store.sv
 rtl/gpf_halo_rx.sv
 rtl/gpf_regs_counters.sv
+rtl/gpf_regs_spy.sv
 rtl/gpf_regs.sv
 rtl/gpf_had_linker_pe.sv
 rtl/gpf_had_linker.sv
@@ -45,4 +46,6 @@ rtl/gpf_tau_seeds.sv
 rtl/gpf_tau_pe.sv
 rtl/gpf_tau_chain.sv
 rtl/gpf_hist.sv
+rtl/gpf_spy_link.sv
+rtl/gpf_spy.sv
 rtl/gpf_top.sv

@@ -1,4 +1,4 @@
-// Correlator instance: four input links, four output lanes, the halo exchange and APB4 registers.
+// Correlator instance: four input links, four output lanes, the halo exchange, link capture and playback and APB4 registers.
 module gpf_top
   import gpf_pkg::*;
 (
@@ -167,6 +167,36 @@ module gpf_top
       .lock_lost_o     (lock_lost)
   );
 
+  // SOURCE MUX AND LINK BUFFERS
+  logic           [NumLinks-1:0][WordW-1:0] rx_tdata;
+  logic           [NumLinks-1:0]            rx_tvalid;
+  logic           [NumLinks-1:0]            rx_tlast;
+  logic           [NumLinks-1:0]            rx_tuser;
+  spy_beat_t      [NumLinks-1:0]            rx_beat;
+  spy_link_ctrl_t [NumLinks-1:0]            spy_link_ctrl;
+  spy_link_read_t [NumLinks-1:0]            spy_link_read;
+  logic           [NumLinks-1:0]            spy_link_discard;
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_spy_link
+    gpf_spy_link u_spy_link (
+        .clk_i,
+        .rst_ni,
+        .port_tdata_i (link_tdata[link]),
+        .port_tvalid_i(link_tvalid[link]),
+        .port_tlast_i (link_tlast[link]),
+        .port_tuser_i (link_tuser[link]),
+        .port_tready_i(link_tready[link]),
+        .rx_tdata_o   (rx_tdata[link]),
+        .rx_tvalid_o  (rx_tvalid[link]),
+        .rx_tlast_o   (rx_tlast[link]),
+        .rx_tuser_o   (rx_tuser[link]),
+        .beat_i       (rx_beat[link]),
+        .ctrl_i       (spy_link_ctrl[link]),
+        .read_o       (spy_link_read[link]),
+        .discard_o    (spy_link_discard[link])
+    );
+  end
+
   // LINK RECEIVERS
   localparam int unsigned LinkCapacity[NumLinks] = '{NumTracks, NumHad, NumEm, NumMu};
 
@@ -185,11 +215,11 @@ module gpf_top
     ) u_link_rx (
         .clk_i,
         .rst_ni,
-        .tdata_i       (link_tdata[link]),
-        .tvalid_i      (link_tvalid[link]),
+        .tdata_i       (rx_tdata[link]),
+        .tvalid_i      (rx_tvalid[link]),
         .tready_o      (link_tready[link]),
-        .tlast_i       (link_tlast[link]),
-        .tuser_i       (link_tuser[link]),
+        .tlast_i       (rx_tlast[link]),
+        .tuser_i       (rx_tuser[link]),
         .hdr_valid_o   (hdr_valid[link]),
         .hdr_bx_o      (hdr_bx[link]),
         .evt_start_i   (evt_start),
@@ -205,9 +235,47 @@ module gpf_top
         .obj_data_o    (obj_data[link]),
         .hdr_accept_o  (hdr_accept[link]),
         .flags_o       (link_flags[link]),
-        .cnt_o         (rx_cnt[link])
+        .cnt_o         (rx_cnt[link]),
+        .beat_o        (rx_beat[link])
     );
   end
+
+  // CAPTURE AND PLAYBACK
+  spy_ctrl_t                      spy_ctrl;
+  spy_access_t                    spy_access;
+  spy_status_t                    spy_status;
+  spy_read_t                      spy_read;
+  spy_cnt_t                       spy_cnt;
+  spy_trigger_t                   spy_trigger;
+  spy_mark_t                      spy_mark;
+  spy_frame_t   [NumSpyLanes-1:0] spy_frame;
+  logic         [   NumLinks-1:0] rx_overflow;
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_rx_overflow
+    assign rx_overflow[link] = rx_cnt[link].overflow;
+  end
+
+  gpf_spy u_spy (
+      .clk_i,
+      .rst_ni,
+      .evt_start_i   (evt_start),
+      .evt_ctx_i     (evt_ctx),
+      .locked_i      (locked),
+      .rx_kept_i     (obj_valid),
+      .rx_overflow_i (rx_overflow),
+      .rx_parity_i   (obj_parity),
+      .ctrl_i        (spy_ctrl),
+      .access_i      (spy_access),
+      .status_o      (spy_status),
+      .read_o        (spy_read),
+      .cnt_o         (spy_cnt),
+      .trigger_o     (spy_trigger),
+      .mark_i        (spy_mark),
+      .frame_i       (spy_frame),
+      .link_ctrl_o   (spy_link_ctrl),
+      .link_read_i   (spy_link_read),
+      .link_discard_i(spy_link_discard)
+  );
 
   // HALO EXCHANGE GROUPS
   // Lanes are indexed by link number.
@@ -328,7 +396,12 @@ module gpf_top
       .hist_read_data_i    (hist_read_data),
       .hist_pending_i      (hist_pending),
       .hist_frozen_widths_i(hist_frozen_widths),
-      .hist_frozen_events_i(hist_frozen_events)
+      .hist_frozen_events_i(hist_frozen_events),
+      .spy_ctrl_o          (spy_ctrl),
+      .spy_access_o        (spy_access),
+      .spy_status_i        (spy_status),
+      .spy_read_i          (spy_read),
+      .spy_cnt_i           (spy_cnt)
   );
 
   // HALO RECEIVERS
@@ -413,6 +486,8 @@ module gpf_top
       .located_i       (located),
       .link_flags_i    (link_flags),
       .xobj_i          (halo_obj),
+      .capture_i       (spy_trigger),
+      .mark_o          (spy_mark),
       .trk_slot_o      (trk_slot),
       .trk_valid_o     (trk_valid),
       .trk_o           (trk),
@@ -708,7 +783,8 @@ module gpf_top
       .frame_commit_o    (frame_commit),
       .cnt_o             (frame_cnt),
       .tap_o             (main_tap),
-      .tap_evt_o         (main_tap_evt)
+      .tap_evt_o         (main_tap_evt),
+      .spy_o             (spy_frame[SpyLaneMain])
   );
 
   // PUPPI SORTER
@@ -797,7 +873,8 @@ module gpf_top
       .frame_commit_o    (pup_frame_commit),
       .cnt_o             (pup_frame_cnt),
       .tap_o             (pup_tap),
-      .tap_evt_o         (pup_tap_evt)
+      .tap_evt_o         (pup_tap_evt),
+      .spy_o             (spy_frame[SpyLanePup])
   );
 
   // JET CHAIN
@@ -856,7 +933,8 @@ module gpf_top
       .jet_tvalid_o,
       .jet_tready_i,
       .jet_tlast_o,
-      .cnt_o        (jet_frame_cnt)
+      .cnt_o        (jet_frame_cnt),
+      .spy_o        (spy_frame[SpyLaneJet])
   );
 
   // TAU SEEDS AND REPLAY
@@ -918,7 +996,8 @@ module gpf_top
       .tau_tvalid_o,
       .tau_tready_i,
       .tau_tlast_o,
-      .cnt_o      (tau_frame_cnt)
+      .cnt_o      (tau_frame_cnt),
+      .spy_o      (spy_frame[SpyLaneTau])
   );
 
   // PORT CHECKS

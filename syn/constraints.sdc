@@ -97,6 +97,18 @@ if {[llength $take_input] > 0} {
   port_delay input max [expr {0.7 * $clk_period}] $take_input
 }
 
+# SOURCE MUX
+# The link ports pass the source mux of gpf_spy_link on their way to the
+# receivers' input flops, with no register, so that playback adds no cycle.
+# They reach the unit at 20% of the period, as at the instance ports, and
+# must leave it by 40%, when a unit input is due at the receiver.
+set mux_inputs [get_ports -quiet {port_tdata_i* port_tvalid_i port_tlast_i port_tuser_i}]
+set mux_outputs [get_ports -quiet {rx_tdata_o* rx_tvalid_o rx_tlast_o rx_tuser_o}]
+if {[llength $mux_outputs] > 0} {
+  port_delay input max [expr {0.2 * $clk_period}] $mux_inputs
+  port_delay output max [expr {0.6 * $clk_period}] $mux_outputs
+}
+
 # PORT ELECTRICAL
 set_driving_cell -lib_cell BUFx4f_ASAP7_75t_R -pin Y $inputs
 set_load 4 $outputs
