@@ -47,6 +47,9 @@ GPF_UTILIZATION_gpf_puppi_vertex = 30
 # The word store is two register-file macros and a few hundred cells, and at
 # 45% its core is lower than a macro with its halo
 GPF_UTILIZATION_gpf_cand_store = 25
+# The link buffer unit is one register-file macro and about 1,300 cells, so
+# at 45% its core is lower than the macro with its halo
+GPF_UTILIZATION_gpf_spy_link = 35
 export CORE_UTILIZATION ?= $(or $(GPF_UTILIZATION_$(BLOCK)),45)
 
 # The clock trees of the cadence and the word store are 45 to 60 ps deep, far
