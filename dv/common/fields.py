@@ -68,6 +68,7 @@ DESC = Layout(
         ("flags", 20, False),
         ("vtx_missing", 1, False),
         ("commit", 1, False),
+        ("capture", 1, False),
         ("set", 2, False),
         ("built", 7, False),
         ("suppressed", 7, False),

@@ -15,11 +15,13 @@ from .receiver import run_link
 from .regs import (BY_NAME, COUNTER_NAMES, FLAG_COUNTERS, CounterBank, Timeline, config_for, decode,
                    run_apb_writes, shadow_at)
 from .sorter import sort_and_truncate
+from .spy import BUFFER_WORDS, BUFFERS, settle, unknown_word, uses_spy
 from .taus import TauOutcome, build_tau_frame, run_taus
 
 # Internal delays the specification leaves open. A read inside one of these windows is not predicted.
 COUNT_SLACK = 16          # per-link counters after the beat that counts
 STATE_SLACK = 8           # LOCKED, EXPECTED_BX, LOCK_LOST, EVENTS and COMMIT_PENDING after their cycle
+SPY_SLACK = 4             # CAPTURES and PLAY_CADENCES around DONE and the played phase 0
 
 
 @dataclass
@@ -33,7 +35,9 @@ class Trace:
     tau_transfers are the cycles of the words accepted on the main, the
     PUPPI, the jet and the tau lane, or None for a lane that was always ready.
     halo_in maps "minus" and "plus" to the HaloBeat list of that input group in
-    cycle order.
+    cycle order. buffers holds the six capture buffers as the segment found
+    them, 128 spy.Word each (a previous Result.buffers), or None for
+    contents never written since power-up.
     """
 
     ready_cycle: int
@@ -45,6 +49,7 @@ class Trace:
     halo_in: dict = field(default_factory=dict)
     jet_transfers: list | None = None
     tau_transfers: list | None = None
+    buffers: list | None = None
 
 
 @dataclass
@@ -141,7 +146,19 @@ class Event:
 
 @dataclass
 class Result:
-    """frames, pup_frames, jet_frames and tau_frames hold the written frames of each lane in lane order."""
+    """frames, pup_frames, jet_frames and tau_frames hold the written frames of each lane in lane order.
+
+    apb_responses holds (prdata, pslverr) per access, with prdata None where
+    any bit of it is unknown, such as a buffer word never written, and
+    apb_known holds (value, mask) for every read, the mask marking the bits
+    the model knows. buffers is the six capture buffers at the end of the
+    trace (0 to 3 link n, 4 frame buffer A, 5 frame buffer B), 128 spy.Word
+    each. captures lists every accepted arm as a spy.Capture, marked the phase
+    0 of every marked event, capture_status the (first cycle, value, mask)
+    history of CAPTURE_STATUS, cadences the played spy.Cadence list, and
+    receiver_beats the beats the receivers took per link, played words
+    included.
+    """
 
     events: list
     frames: list
@@ -160,6 +177,13 @@ class Result:
     histograms: Histograms | None = None
     apb_waits: list = field(default_factory=list)    # wait states per access
     records: list = field(default_factory=list)      # (phase 0, histogram values) of every started event
+    apb_known: list = field(default_factory=list)
+    buffers: list = field(default_factory=list)
+    captures: list = field(default_factory=list)
+    marked: list = field(default_factory=list)
+    capture_status: list = field(default_factory=list)
+    cadences: list = field(default_factory=list)
+    receiver_beats: list = field(default_factory=list)
 
 
 def beyond_capacity(link, link_event):
@@ -176,6 +200,14 @@ def effective_accesses(trace):
     """The accesses with the cycle in which each is made, ready_cycle for one under way at the end of reset."""
     return [(trace.ready_cycle, *access[1:]) if under_way(access, trace.ready_cycle) else tuple(access)
             for access in trace.apb]
+
+
+def locked_timeline(lock_log):
+    locked = Timeline()
+    for cycle, kind in lock_log:
+        locked.set(cycle, cycle + STATE_SLACK, None)
+        locked.set(cycle + STATE_SLACK + 1, None, 1 if kind == "lock" else 0)
+    return locked
 
 
 def check_trace(trace):
@@ -198,23 +230,41 @@ def check_trace(trace):
 class Model:
 
     def run(self, trace):
+        """Predict what the ports show for one trace.
+
+        With capture or playback accesses in the trace, spy.SpyUnpredictable is
+        raised where the specification leaves the outcome open: ENABLE written
+        while STATUS.LOCKED is not settled, a played word that is not wholly
+        known, or a trace write in the three cycles before its word is played.
+        """
         check_trace(trace)
         beats = [list(link_beats) for link_beats in trace.beats]
         end = trace.end_cycle
         counters = CounterBank()
 
         # CADENCE AND FRAMING
-        cadence = run_cadence(beats, trace.ready_cycle, end)
+        def front(receiver_beats):
+            cadence = run_cadence(receiver_beats, trace.ready_cycle, end)
+            links = [run_link(link, receiver_beats[link], cadence.starts, end) for link in range(len(LINKS))]
+            return cadence, links, locked_timeline(cadence.lock_log)
+
+        accesses = effective_accesses(trace)
+        spy = None
+        if uses_spy(accesses):
+            under_way_flags = [under_way(access, trace.ready_cycle) for access in trace.apb]
+            beats, cadence, links, spy = settle(trace, accesses, under_way_flags, front)
+        else:
+            cadence, links, _locked = front(beats)
         starts = cadence.starts
         phase0s = [start.phase0 for start in starts]
-        links = [run_link(link, beats[link], starts, end) for link in range(len(LINKS))]
         for cycle, kind in cadence.lock_log:
             if kind == "loss":
                 counters.add("LOCK_LOST", cycle, cycle, cycle + STATE_SLACK)
 
         # CONFIGURATION
-        accesses = effective_accesses(trace)
         apb = run_apb_writes(accesses, phase0s, counters)
+        if spy is not None:
+            self.count_spy(spy, counters)
 
         # PER-LINK COUNTS
         for link, link_result in enumerate(links):
@@ -250,6 +300,8 @@ class Model:
         tau_buffer = OutputBuffer(trace.tau_transfers, TAU_FRAME_WORDS)
         events, frames, pup_frames, jet_frames, tau_frames = [], [], [], [], []
         records = []
+        marked = set() if spy is None else {capture.marked for capture in spy.captures if capture.marked is not None}
+        formed = {}
         for index, start in enumerate(starts):
             config = configs[index]
             link_events = [link_result.events[index] for link_result in links]
@@ -260,6 +312,8 @@ class Model:
             decision = event.decision_cycle
             if decision > end:
                 continue
+            lanes = formed.setdefault(start.phase0, [None] * 4) if start.phase0 in marked else None
+            pending = buffer.drop_pending, pup_buffer.drop_pending, jet_buffer.drop_pending, tau_buffer.drop_pending
             written, dropped_flag = buffer.decide(decision, event.header_cycle)
             event.dropped = not written
             if written:
@@ -275,6 +329,9 @@ class Model:
                                               PUP_HEADER_TAG, PUP_TRAILER_TAG, halo_flags=event.halo_flags)
                 pup_frames.append(event.pup_words)
             self.count_event(event, counters)
+            if lanes is not None:
+                lanes[0] = (self.main_words(event, pending[0]), event.dropped)
+                lanes[1] = (self.pup_words(event, pending[1]), event.pup_dropped)
 
             # The jet and tau decisions come 108 and 125 cycles after the others, so they can fall after the end of
             # the trace
@@ -287,6 +344,10 @@ class Model:
                                                       event.vtx_missing, dropped_flag, event.halo_flags)
                     jet_frames.append(event.jet_words)
                 self.count_jets(event, counters)
+                if lanes is not None:
+                    words = event.jet_words or build_jet_frame(event.bx, event.jet, event.pup_emitted, event.flags,
+                                                               event.vtx_missing, pending[2], event.halo_flags)
+                    lanes[2] = (words, event.jet_dropped)
 
             if event.tau_decision_cycle <= end:
                 event.tau_decided = True
@@ -297,6 +358,10 @@ class Model:
                                                       event.vtx_missing, dropped_flag, event.halo_flags)
                     tau_frames.append(event.tau_words)
                 self.count_taus(event, counters)
+                if lanes is not None:
+                    words = event.tau_words or build_tau_frame(event.bx, event.tau, event.pup_emitted, event.flags,
+                                                               event.vtx_missing, pending[3], event.halo_flags)
+                    lanes[3] = (words, event.tau_dropped)
             events.append(event)
 
         # APB READS
@@ -304,6 +369,18 @@ class Model:
         responses = self.answer_reads(accesses, apb, counters, cadence, histograms)
         reads = [response for access, response in zip(trace.apb, responses) if not access[1]]
         waits = [wait_states(access[1], access[2], under_way(access, trace.ready_cycle)) for access in trace.apb]
+        known = [None if access[1] or response is None or response[0] is None else (response[0], 0xFFFFFFFF)
+                 for access, response in zip(trace.apb, responses)]
+        buffers = trace.buffers or [[unknown_word(buffer, index) for index in range(BUFFER_WORDS)]
+                                    for buffer in range(BUFFERS)]
+        if spy is not None:
+            spy.finish(formed)
+            for index, access in enumerate(trace.apb):
+                if spy.waits[index] is not None:
+                    responses[index], known[index], waits[index] = spy.responses[index], spy.known[index], \
+                        spy.waits[index]
+            reads = [response for access, response in zip(trace.apb, responses) if not access[1]]
+            buffers = spy.buffers
 
         settled = {name: counters.nominal(name, end + 1) for name in COUNTER_NAMES}
         unsettled = {name for name in COUNTER_NAMES if counters.read(name, end + 1) is None}
@@ -311,7 +388,36 @@ class Model:
                       apb_responses=responses, unsettled=unsettled, started=len(starts),
                       commit_busy=apb.tracker.busy, commit_pending=apb.tracker.pending, pup_frames=pup_frames,
                       halo_out=sending.beats, jet_frames=jet_frames, tau_frames=tau_frames,
-                      histograms=histograms, apb_waits=waits, records=records)
+                      histograms=histograms, apb_waits=waits, records=records, apb_known=known,
+                      buffers=[list(words) for words in buffers], receiver_beats=beats,
+                      captures=[] if spy is None else spy.captures, marked=sorted(marked),
+                      capture_status=[] if spy is None else spy.status_history(),
+                      cadences=[] if spy is None else spy.cadences)
+
+    def main_words(self, event, pending):
+        if event.words is not None:
+            return event.words
+        return build_frame(event.bx, event.built, event.emitted_words, event.suppressed, event.truncated,
+                           event.flags, event.vtx_missing, pending, halo_flags=event.halo_flags)
+
+    def pup_words(self, event, pending):
+        if event.pup_words is not None:
+            return event.pup_words
+        return build_frame(event.bx, event.built, event.pup_emitted_words, event.pup_suppressed, event.pup_truncated,
+                           event.flags, event.vtx_missing, pending, PUP_HEADER_TAG, PUP_TRAILER_TAG,
+                           halo_flags=event.halo_flags)
+
+    def count_spy(self, spy, counters):
+        for cycle in spy.errors:
+            counters.add("APB_ERRORS", cycle)
+        for capture in spy.captures:
+            if capture.done is not None:
+                counters.add("CAPTURES", capture.done, capture.done - SPY_SLACK, capture.done + SPY_SLACK)
+        for cadence in spy.cadences:
+            counters.add("PLAY_CADENCES", cadence.phase0, cadence.phase0 - SPY_SLACK, cadence.phase0 + SPY_SLACK)
+        for link, cycles in enumerate(spy.discarded):
+            for cycle in cycles:
+                counters.add(f"PLAY_DISCARDED{link}", cycle, cycle, cycle + COUNT_SLACK)
 
     def build_event(self, start, config, link_events, counters, side_events=()):
         # STORES
@@ -425,11 +531,7 @@ class Model:
         counters.add("TAU_LOST_SEEDS", decision, amount=len(event.tau.lost_seeds))
 
     def answer_reads(self, accesses, apb, counters, cadence, histograms=None):
-        locked = Timeline()
-        for cycle, kind in cadence.lock_log:
-            locked.set(cycle, cycle + STATE_SLACK, None)
-            locked.set(cycle + STATE_SLACK + 1, None, 1 if kind == "lock" else 0)
-
+        locked = locked_timeline(cadence.lock_log)
         responses = []
         for (cycle, write, address, _data, _strobes), decided in zip(accesses, apb.responses):
             if write:

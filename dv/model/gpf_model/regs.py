@@ -22,7 +22,7 @@ class Field:
 class Register:
     name: str
     offset: int
-    access: str           # RO, RW (action bits), S (shadow), CNT (counter), WIN (histogram window)
+    access: str           # RO, RW (action bits), S (shadow), CNT (counter), WIN (histogram window), SPY
     fields: tuple = ()
 
     @property
@@ -56,12 +56,14 @@ JET_COUNTERS = ("JET_FRAMES", "JET_FRAMES_DROPPED", "JET_JETS", "JET_UNCLUSTERED
 JET_COUNTER_BASE = 0x360
 TAU_COUNTERS = ("TAU_FRAMES", "TAU_FRAMES_DROPPED", "TAU_TAUS", "TAU_ISOLATED", "TAU_LOST_SEEDS")
 TAU_COUNTER_BASE = 0x374
+SPY_COUNTERS = ("CAPTURES", "PLAY_CADENCES") + tuple(f"PLAY_DISCARDED{link}" for link in range(len(LINKS)))
+SPY_COUNTER_BASE = 0x388
 FLAG_COUNTERS = {"bx_mismatch": "BX_MISMATCH", "truncated": "TRUNCATED", "overlong": "OVERLONG",
                  "missing": "MISSING", "framing": "FRAMING"}
 
 REGISTERS = [
     Register("ID", 0x000, "RO", (Field("id", 0, 32, 0x47504643),)),
-    Register("VERSION", 0x004, "RO", (Field("version", 0, 32, 0x00010500),)),
+    Register("VERSION", 0x004, "RO", (Field("version", 0, 32, 0x00010600),)),
     Register("CTRL", 0x008, "RW", (Field("cnt_clear", 0, 1, 0),)),
     Register("COMMIT", 0x00C, "RW", (Field("commit", 0, 1, 0),)),
     Register("STATUS", 0x010, "RO", (Field("locked", 0, 1, 0), Field("commit_busy", 1, 1, 0),
@@ -121,8 +123,24 @@ REGISTERS += [Register(name, 0x300 + 4 * index, "CNT") for index, name in enumer
 REGISTERS += [Register(name, HALO_COUNTER_BASE + 4 * index, "CNT") for index, name in enumerate(HALO_COUNTERS)]
 REGISTERS += [Register(name, JET_COUNTER_BASE + 4 * index, "CNT") for index, name in enumerate(JET_COUNTERS)]
 REGISTERS += [Register(name, TAU_COUNTER_BASE + 4 * index, "CNT") for index, name in enumerate(TAU_COUNTERS)]
+REGISTERS += [Register(name, SPY_COUNTER_BASE + 4 * index, "CNT") for index, name in enumerate(SPY_COUNTERS)]
 REGISTERS += [Register(f"HIST_WINDOW{h}_{b}", window_address(h, b), "WIN", (Field("bin", 0, 32, 0),))
               for h in range(HISTOGRAMS) for b in range(32)]
+
+# Capture and playback registers, answered by the spy model
+REGISTERS += [
+    Register("CAPTURE_CTRL", 0x800, "SPY", (Field("arm", 0, 1, 0), Field("abort", 1, 1, 0), Field("mode", 4, 2, 1))),
+    Register("CAPTURE_BX", 0x804, "SPY", (Field("capture_bx", 0, 12, 0),)),
+    Register("CAPTURE_MASK", 0x808, "SPY", (Field("capture_mask", 0, 20, 0xFFFFF),)),
+    Register("CAPTURE_STATUS", 0x80C, "SPY"),
+    Register("PLAYBACK_CTRL", 0x810, "SPY", (Field("enable", 0, 1, 0), Field("bank", 1, 1, 0),
+                                             Field("rewrite", 2, 1, 0))),
+    Register("PLAYBACK_BX", 0x814, "SPY", (Field("playback_bx", 0, 12, 0),)),
+    Register("PLAYBACK_STATUS", 0x818, "SPY"),
+    Register("SPY_ADDR", 0x820, "SPY", (Field("half", 0, 1, 0), Field("word", 1, 7, 0), Field("buffer", 8, 3, 0))),
+    Register("SPY_DATA", 0x824, "SPY"),
+    Register("SPY_FLAGS", 0x828, "SPY", (Field("taken", 0, 1, 0), Field("tuser", 1, 1, 0), Field("tlast", 2, 1, 0))),
+]
 
 BY_OFFSET = {register.offset: register for register in REGISTERS}
 BY_NAME = {register.name: register for register in REGISTERS}
@@ -324,6 +342,9 @@ def run_apb_writes(accesses, phase0s, counters):
 
     for cycle, write, address, data, strobes in accesses:
         register = decode(address)
+        if register is not None and register.access == "SPY":
+            outcome.responses.append(None)
+            continue
         if not write:
             outcome.responses.append(None)
             if register is None:

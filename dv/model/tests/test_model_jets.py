@@ -483,11 +483,11 @@ def test_jet_settings_follow_the_commit():
 
 
 def test_register_map_and_version():
-    apb = [read(1, VERSION), read(2, JET_SEED), read(3, JET_CONE), read(4, JET_HT), read(5, 0x0E0), read(6, 0x388),
+    apb = [read(1, VERSION), read(2, JET_SEED), read(3, JET_CONE), read(4, JET_HT), read(5, 0x0E0), read(6, 0x3A0),
            write(7, JET_HT, 0xFFFFFFFF), read(8, JET_HT), write(9, JET_SEED, 0xFFFFFFFF, 0x1), read(10, JET_SEED),
            write(11, JET_FRAMES, 1), read(12, 0x314)]
     result = run_stream([EventObjects(bx=0)], apb=apb)
-    assert result.apb_responses[:5] == [(0x00010500, 0), (20, 0), (8404, 0), ((550 << 16) | 120, 0), (0, 1)]
+    assert result.apb_responses[:5] == [(0x00010600, 0), (20, 0), (8404, 0), ((550 << 16) | 120, 0), (0, 1)]
     assert result.apb_responses[5] == (0, 1)
     assert result.apb_responses[7] == (0x07FFFFFF, 0) and result.apb_responses[9] == (0xFF, 0)
     assert result.apb_responses[10] == (0, 1) and result.apb_responses[11] == (3, 0)

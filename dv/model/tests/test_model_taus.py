@@ -588,9 +588,9 @@ def test_register_map_of_the_tau_lane():
            write(5, TAU_SEED, 0xFFFFFFFF), write(6, TAU_CONE, 0xFFFFFFFF), write(7, TAU_ISO, 0xFFFFFFFF),
            read(8, TAU_SEED), read(9, TAU_CONE), read(10, TAU_ISO), write(11, TAU_CONE, 0x12345678, 0x4),
            read(12, TAU_CONE), write(13, TAU_FRAMES, 1), write(14, TAU_LOST_SEEDS, 1), read(15, 0x0E0),
-           read(16, 0x388), read(17, 0x314)]
+           read(16, 0x3A0), read(17, 0x314)]
     result = run_stream([EventObjects(bx=0)], apb=apb)
-    assert result.apb_responses[:4] == [(0x00010500, 0), (20, 0), ((8404 << 16) | 525, 0), (64, 0)]
+    assert result.apb_responses[:4] == [(0x00010600, 0), (20, 0), ((8404 << 16) | 525, 0), (64, 0)]
     assert result.apb_responses[7:10] == [(0x3FFF, 0), (0xFFFFFFFF, 0), (0xFF, 0)]
     assert result.apb_responses[11] == (0xFF34FFFF, 0)
     assert result.apb_responses[12:16] == [(0, 1), (0, 1), (0, 1), (0, 1)]
