@@ -160,6 +160,7 @@ module gpf_framer_formal #(
   logic                                         frame_done;
   logic                                         frame_commit;
   gpf_pkg::event_cnt_t                          cnt;
+  gpf_pkg::spy_frame_t                          spy;
 
   assign ready = Backpressure ? ready_i : 1'b1;
 
@@ -195,7 +196,8 @@ module gpf_framer_formal #(
       .out_tlast_o       (tlast),
       .frame_done_o      (frame_done),
       .frame_commit_o    (frame_commit),
-      .cnt_o             (cnt)
+      .cnt_o             (cnt),
+      .spy_o             (spy)
   );
 
   // FRAME MODEL
@@ -223,6 +225,27 @@ module gpf_framer_formal #(
         lane_word_q <= (lane_word_q == WordIndexW'(FrameWords - 1)) ? '0 : lane_word_q + 1'b1;
       end
     end
+  end
+
+  // CAPTURE MODEL
+  // A frame carries the capture bit of the descriptor held at its decision,
+  // and each formed word reaches the tap one cycle later.
+  logic             desc_capture_q;
+  logic             frame_capture_q;
+  logic [WordW-1:0] formed_q;
+  logic             spy_busy;
+
+  assign spy_busy = |history_q[DecisionDelay+:FrameWords];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      desc_capture_q  <= 1'b0;
+      frame_capture_q <= 1'b0;
+    end else begin
+      if (desc_valid) desc_capture_q <= desc_i.capture;
+      if (decision) frame_capture_q <= desc_capture_q;
+    end
+    formed_q <= u_framer.u_out.buf_wdata;
   end
 
   // PROPERTIES
@@ -262,6 +285,16 @@ module gpf_framer_formal #(
       if (accept) assert (words_q != '0);
       assert (words_q <= WordsW'(2 * FrameWords));
 
+      // capture tap
+      assert (spy.valid == (spy_busy && frame_capture_q));
+      if (!spy.valid) assert (spy == '0);
+      if (spy.valid) begin
+        assert (spy.written == write_q && spy.word == formed_q);
+        for (int i = 0; i < FrameWords; i++) begin
+          if (history_q[DecisionDelay+i]) assert (spy.index == gpf_pkg::SpyFrameIndexW'(i));
+        end
+      end
+
       // header flags from the oldest report, and the queue as reported
       if (u_framer.decide) begin
         assert (u_framer.u_out.buf_wdata[HaloMinusBit+:NumSides] == frame_flags_q);
@@ -286,6 +319,8 @@ module gpf_framer_formal #(
       if (u_framer.u_out.seq_q) assert (u_framer.u_out.write_q == write_q);
       assert (words_q == WordsW'(u_framer.u_out.backlog_q));
       assert (lane_word_q == u_framer.u_out.lane_word_q);
+      assert (u_framer.desc_q.capture == desc_capture_q);
+      assert (u_framer.frame_capture_q == frame_capture_q);
 
       // one frame per cadence with the lane ready
       if (!Backpressure) begin

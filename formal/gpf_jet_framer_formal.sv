@@ -71,6 +71,7 @@ module gpf_jet_framer_formal #(
   logic                          tvalid;
   logic                          tlast;
   gpf_pkg::jet_cnt_t             cnt;
+  gpf_pkg::spy_frame_t           spy;
 
   assign ready = Backpressure ? ready_i : 1'b1;
 
@@ -89,7 +90,8 @@ module gpf_jet_framer_formal #(
       .jet_tvalid_o (tvalid),
       .jet_tready_i (ready),
       .jet_tlast_o  (tlast),
-      .cnt_o        (cnt)
+      .cnt_o        (cnt),
+      .spy_o        (spy)
   );
 
   // FRAME MODEL
@@ -123,6 +125,16 @@ module gpf_jet_framer_formal #(
       end
     end
   end
+
+  // CAPTURE MODEL
+  // Each formed word reaches the tap one cycle later when the record held
+  // while it formed carries the capture bit.
+  logic [WordW-1:0] formed_q;
+  logic             spy_busy;
+
+  assign spy_busy = |history_q[FrameWords-1:0];
+
+  always_ff @(posedge clk_i) formed_q <= u_framer.u_out.buf_wdata;
 
   // PROPERTIES
   logic             stall_q;
@@ -165,6 +177,16 @@ module gpf_jet_framer_formal #(
       end
       if (accept) assert (words_q != '0);
       assert (words_q <= WordsW'(2 * FrameWords));
+
+      // capture tap
+      assert (spy.valid == (spy_busy && evt_q.tap.capture));
+      if (!spy.valid) assert (spy == '0);
+      if (spy.valid) begin
+        assert (spy.written == write_q && spy.word == formed_q);
+        for (int i = 0; i < FrameWords; i++) begin
+          if (history_q[i]) assert (spy.index == gpf_pkg::SpyFrameIndexW'(i));
+        end
+      end
 
       // dropped flag of the next frame written
       if (start) assert (u_framer.u_out.buf_wdata[DroppedBit] == dropped_q);

@@ -115,6 +115,7 @@ module gpf_link_rx_formal #(
   logic                    hdr_accept;
   link_flags_t [      1:0] flags;
   rx_cnt_t                 cnt;
+  spy_beat_t               beat;
 
   gpf_link_rx #(
       .Capacity (Capacity),
@@ -142,7 +143,8 @@ module gpf_link_rx_formal #(
       .obj_data_o    (obj_data),
       .hdr_accept_o  (hdr_accept),
       .flags_o       (flags),
-      .cnt_o         (cnt)
+      .cnt_o         (cnt),
+      .beat_o        (beat)
   );
 
   // BEAT DELAY
@@ -170,6 +172,14 @@ module gpf_link_rx_formal #(
     b_last_q <= a_last_q;
     b_user_q <= a_user_q;
     b_data_q <= a_data_q;
+  end
+
+  // The input stages hold the port bits of untaken cycles too, once two edges
+  // have passed out of reset.
+  logic settled_q;
+
+  always_ff @(posedge clk_i) begin
+    settled_q <= rst_ni && out_of_reset_q;
   end
 
   // RECEIVER MODEL
@@ -355,6 +365,13 @@ module gpf_link_rx_formal #(
       assert (obj_vertex == vertex_q);
       if (obj_valid) assert (obj_parity == keep_parity_q && obj_data == keep_data_q);
       assert (hdr_accept == accept_q);
+
+      // capture beat, the port two cycles before
+      assert (beat.flags.taken == b_valid_q);
+      if (settled_q) begin
+        assert (beat.flags.user == b_user_q && beat.flags.last == b_last_q);
+        assert (beat.data == b_data_q);
+      end
 
       // every delivered event starts at a header, on the muon link with the vertex
       if (obj_valid) assert (delivered_q[obj_parity]);

@@ -120,6 +120,7 @@ module gpf_tau_framer_formal #(
   logic                 tvalid;
   logic                 tlast;
   tau_cnt_t             cnt;
+  spy_frame_t           spy;
 
   assign ready = Backpressure ? ready_i : 1'b1;
 
@@ -140,7 +141,8 @@ module gpf_tau_framer_formal #(
       .tau_tvalid_o(tvalid),
       .tau_tready_i(ready),
       .tau_tlast_o (tlast),
-      .cnt_o       (cnt)
+      .cnt_o       (cnt),
+      .spy_o       (spy)
   );
 
   // EXPECTED WORDS
@@ -242,6 +244,21 @@ module gpf_tau_framer_formal #(
     end
   end
 
+  // CAPTURE MODEL
+  // Each formed word reaches the tap one cycle later when the record of its
+  // frame carries the capture bit. The next record can arrive with the
+  // trailer, so the bit is taken as the word forms.
+  logic             spy_capture_q;
+  logic [WordW-1:0] formed_q;
+  logic             spy_busy;
+
+  assign spy_busy = |history_q[DecideDelay+:FrameWords];
+
+  always_ff @(posedge clk_i) begin
+    spy_capture_q <= evt_q[frame_bank_q].tap.capture;
+    formed_q      <= u_framer.u_out.buf_wdata;
+  end
+
   // PROPERTIES
   logic                    stall_q;
   logic                    frame_write_q;
@@ -318,6 +335,16 @@ module gpf_tau_framer_formal #(
           end else begin
             assert (buf_wdata == WordW'(words_q[frame_bank_q][frame_word-1]));
           end
+      end
+
+      // capture tap
+      assert (spy.valid == (spy_busy && spy_capture_q));
+      if (!spy.valid) assert (spy == '0);
+      if (spy.valid) begin
+        assert (spy.written == write_q && spy.word == formed_q);
+        for (int i = 0; i < FrameWords; i++) begin
+          if (history_q[DecideDelay+i]) assert (spy.index == SpyFrameIndexW'(i));
+        end
       end
 
       // strobes only on the grid

@@ -30,7 +30,8 @@ module tb_gpf_front
     output logic        [NumLinks-1:0][WordW-1:0] obj_data_o,
     output logic        [NumLinks-1:0]            hdr_accept_o,
     output link_flags_t [NumLinks-1:0][      1:0] flags_o,
-    output rx_cnt_t     [NumLinks-1:0]            cnt_o
+    output rx_cnt_t     [NumLinks-1:0]            cnt_o,
+    output spy_beat_t   [NumLinks-1:0]            beat_o
 );
 
   localparam int unsigned LinkCapacity[NumLinks] = '{NumTracks, NumHad, NumEm, NumMu};
@@ -98,7 +99,8 @@ module tb_gpf_front
         .obj_data_o    (obj_data_o[link]),
         .hdr_accept_o  (hdr_accept_o[link]),
         .flags_o       (flags_o[link]),
-        .cnt_o         (cnt_o[link])
+        .cnt_o         (cnt_o[link]),
+        .beat_o        (beat_o[link])
     );
   end
 

@@ -57,7 +57,11 @@ module tb_regionizer
 
     // EXCHANGE OUTPUTS
     output halo_group_t halo_o,
-    output halo_cnt_t   halo_cnt_o
+    output halo_cnt_t   halo_cnt_o,
+
+    // CAPTURE
+    input  spy_trigger_t capture_i,
+    output spy_mark_t    mark_o
 );
 
   // Random initial values can show a clock edge at time zero. The unit is held
@@ -159,7 +163,9 @@ module tb_regionizer
       .vtx_z0_o        (vtx_z0_o),
       .vtx_valid_o     (vtx_valid_o),
       .vertex_missing_o(vertex_missing_o),
-      .halo_cnt_o      (halo_store_cnt)
+      .halo_cnt_o      (halo_store_cnt),
+      .capture_i       (capture_i),
+      .mark_o          (mark_o)
   );
 
   always_comb begin

@@ -55,6 +55,7 @@ class EventData:
         self.flags = [rng.randrange(32) if rng.random() < 0.3 else 0 for _ in range(4)]
         self.vtx_missing = rng.randrange(2)
         self.commit = int(rng.random() < 0.2)
+        self.capture = 0  # set by the capture test only
         self.set = 0
         self.indices = rng.sample(range(NUM_INDEX), self.kept)
         self.words = []
@@ -72,15 +73,18 @@ class EventData:
 
     def desc_value(self):
         flags = sum(f << (5 * n) for n, f in enumerate(self.flags))
-        return (
-            (self.bx << 70)
-            | (flags << 50)
-            | (self.vtx_missing << 49)
-            | (self.commit << 48)
-            | (self.set << 46)
-            | (self.built << 39)
-            | (self.desc_suppressed << 32)
-            | self.objects
+        return DESC.pack(
+            dict(
+                bx=self.bx,
+                flags=flags,
+                vtx_missing=self.vtx_missing,
+                commit=self.commit,
+                capture=self.capture,
+                set=self.set,
+                built=self.built,
+                suppressed=self.desc_suppressed,
+                objects=self.objects,
+            )
         )
 
     def tap(self, slot):
@@ -92,11 +96,12 @@ class EventData:
             return tap, None
         flags = sum(f << (5 * n) for n, f in enumerate(self.flags))
         evt = (
-            (self.bx << 32)
-            | (flags << 12)
-            | (self.vtx_missing << 11)
-            | (self.halo << 9)
-            | (self.commit << 8)
+            (self.bx << 33)
+            | (flags << 13)
+            | (self.vtx_missing << 12)
+            | (self.halo << 10)
+            | (self.commit << 9)
+            | (self.capture << 8)
             | (self.written << 7)
             | self.kept
         )
@@ -189,6 +194,8 @@ class Bench:
         beat = 0
         held = None
         taps_seen = 0
+        spy_expected = {}  # cycle -> spy_o
+        self.spy_words = []  # (event, written) of every captured word seen
 
         for cycle in range(end):
             await FallingEdge(dut.clk_i)
@@ -220,6 +227,11 @@ class Bench:
                     level = FRAME_WORDS * written - transfers
                     levels.append(level)
                     event.written = int(level <= FRAME_WORDS)
+                    # A captured frame goes to the capture one cycle after each word forms, written or dropped
+                    if event.capture:
+                        for index, word in enumerate(event.frame(dropped_pending)):
+                            spy = (1 << 71) | (event.written << 70) | (index << 64) | word
+                            spy_expected[cycle + 1 + index] = (spy, event)
                     if level <= FRAME_WORDS:
                         expected_frames.append(event.frame(dropped_pending))
                         expected_done.append((1, 0, event))
@@ -230,6 +242,13 @@ class Bench:
                         dropped_pending = 1
             if valid and ready:
                 transfers += 1
+
+            # CAPTURE TAP
+            spy = int(dut.spy_o.value)
+            expected_spy, spy_event = spy_expected.pop(cycle, (0, None))
+            assert spy == expected_spy, f"cycle {cycle}: spy_o {spy:#x}, expected {expected_spy:#x}"
+            if spy_event is not None:
+                self.spy_words.append((spy_event, spy_event.written))
 
             # SLOT TAP
             tap = int(dut.tap_o.value)
@@ -345,6 +364,9 @@ class Bench:
 
         if TAP_ENABLE:
             assert taps_seen == len(events), f"{taps_seen} events on the tap, expected {len(events)}"
+        captured = sum(event.capture for event in events)
+        assert len(self.spy_words) == FRAME_WORDS * captured, f"{len(self.spy_words)} captured words"
+        assert not spy_expected, f"captured words left at cycles {sorted(spy_expected)}"
 
         assert queue_peak <= FLAG_DEPTH, f"the bench queued {queue_peak} flag reports"
         self.queue_peak = queue_peak
@@ -408,6 +430,26 @@ async def random_backpressure(dut):
     levels = await bench.run(events, pause=pause_pattern(), pause_start=0)
     assert any(level > FRAME_WORDS for level in levels), f"no drop in {levels}"
     assert any(0 < level <= FRAME_WORDS for level in levels[1:]), f"no written frame in {levels}"
+
+
+@cocotb.test()
+async def capture_tap(dut):
+    """Captured frames, written and dropped, next to uncaptured ones and back to back."""
+    bench = await start(dut, 40 * 48 + 3000)
+    rng = random.Random(53)
+    events = [EventData(rng) for _ in range(40)]
+    for number, event in enumerate(events):
+        event.capture = int(number in (1, 2, 3, 7) or (number > 8 and rng.random() < 0.4))
+
+    def pause_pattern():
+        while True:
+            burst = rng.choice([0, 0, 1, 5, 20, 60])
+            yield from itertools.repeat(True, burst)
+            yield from itertools.repeat(False, rng.choice([1, 3, 10, 50]))
+
+    await bench.run(events, pause=pause_pattern(), pause_start=0)
+    outcomes = {written for _, written in bench.spy_words}
+    assert outcomes == {0, 1}, f"captured frames only {'written' if 1 in outcomes else 'dropped'}"
 
 
 @cocotb.test()

@@ -36,6 +36,7 @@ class JetEvent:
         # Fields of the record that the frame does not carry
         self.commit = rng.randrange(2)
         self.pup_written = rng.randrange(2)
+        self.capture = 0  # set by the capture test only
         # A jet word is never zero, and idle jet words are zero
         jet_words = [rng.randrange(1, 1 << 47) for _ in range(self.jets)]
         sums = [rng.getrandbits(56), rng.getrandbits(64)]
@@ -46,11 +47,12 @@ class JetEvent:
         """jet_evt_t: tap_evt_t, jets, unclustered, lost_seeds."""
         flags = sum(f << (5 * n) for n, f in enumerate(self.flags))
         tap = (
-            (self.bx << 32)
-            | (flags << 12)
-            | (self.vtx_missing << 11)
-            | (self.halo << 9)
-            | (self.commit << 8)
+            (self.bx << 33)
+            | (flags << 13)
+            | (self.vtx_missing << 12)
+            | (self.halo << 10)
+            | (self.commit << 9)
+            | (self.capture << 8)
             | (self.pup_written << 7)
             | self.emitted
         )
@@ -131,7 +133,9 @@ class Bench:
         beat = 0
         current = []
         held = None
-        record = self.junk.getrandbits(63)
+        record = self.junk.getrandbits(64)
+        spy_expected = {}  # cycle -> spy_o
+        self.spy_words = []  # written bit of every captured word seen
         cycle = 0
         reset_cycle = -1
 
@@ -156,6 +160,7 @@ class Bench:
                 written, transfers, dropped_pending = 0, 0, 0
                 beat, current, held = 0, [], None
                 counts.clear()
+                spy_expected.clear()
                 reset_cycle = cycle
                 cycle += 5
 
@@ -195,6 +200,10 @@ class Bench:
                 levels.append(level)
                 ok = level <= FRAME_WORDS
                 counts[cycle + 1] = event.counts(ok)
+                # A captured frame goes to the capture one cycle after each word forms, written or dropped
+                if event.capture:
+                    for number, word in enumerate(event.frame(dropped_pending)):
+                        spy_expected[cycle + 1 + number] = (1 << 71) | (int(ok) << 70) | (number << 64) | word
                 if ok:
                     expected.append((index, event.frame(dropped_pending)))
                     event.header_cycle = cycle + LANE_DELAY
@@ -209,6 +218,13 @@ class Bench:
             cnt = int(dut.cnt_o.value)
             want = counts.pop(cycle, 0)
             assert cnt == want, f"cycle {cycle}: cnt_o {cnt:#x}, expected {want:#x}"
+
+            # CAPTURE TAP
+            spy = int(dut.spy_o.value)
+            want = spy_expected.pop(cycle, 0)
+            assert spy == want, f"cycle {cycle}: spy_o {spy:#x}, expected {want:#x}"
+            if want:
+                self.spy_words.append((want >> 70) & 1)
 
             # INPUT DRIVE
             dut.frame_start_i.value = int(index is not None)
@@ -225,6 +241,7 @@ class Bench:
 
         # FRAMES
         assert not counts, f"counts not seen: {counts}"
+        assert not spy_expected, f"captured words left at cycles {sorted(spy_expected)}"
         assert len(received) == len(expected), (
             f"{len(received)} frames on the lane, expected {len(expected)} (levels {levels})"
         )
@@ -312,6 +329,26 @@ async def random_backpressure(dut):
     levels = await bench.run(events, starts, lambda cycle: pattern[cycle] if cycle < len(pattern) else 1)
     assert any(level > FRAME_WORDS for level in levels), f"no drop in {levels}"
     assert any(0 < level <= FRAME_WORDS for level in levels), f"no written frame behind a backlog in {levels}"
+
+
+@cocotb.test()
+async def capture_tap(dut):
+    """Captured frames, written and dropped, next to uncaptured ones and back to back."""
+    bench = await start(dut, 60 * 100 + 4000)
+    rng = random.Random(37)
+    events = [JetEvent(rng) for _ in range(60)]
+    for number, event in enumerate(events):
+        event.capture = int(number in (1, 2, 3, 7) or (number > 8 and rng.random() < 0.4))
+    starts = grid(len(events), random.Random(39))
+
+    pattern = []
+    while len(pattern) < starts[-1] + 200:
+        pattern += [0] * rng.choice([0, 0, 1, 3, 10, 30, 90, 150])
+        pattern += [1] * rng.choice([1, 2, 5, 20, 60])
+
+    await bench.run(events, starts, lambda cycle: pattern[cycle] if cycle < len(pattern) else 1)
+    assert len(bench.spy_words) == FRAME_WORDS * sum(event.capture for event in events)
+    assert set(bench.spy_words) == {0, 1}, "captured frames not both written and dropped"
 
 
 @cocotb.test()

@@ -178,9 +178,47 @@ class LinkChecker:
                 assert lag == 0 or (lag == 1 and want == 2), f"{where}: cnt.truncated behind by {lag}"
 
 
+class BeatChecker:
+    """The capture beat of every link against the port as driven two cycles before."""
+
+    BEAT_W = 67  # tdata, then taken, tuser and tlast
+    DELAY = 2
+
+    def __init__(self):
+        self.ports = {}  # cycle -> [(taken, user, last, data)] per link
+        self.taken = 0
+
+    def __call__(self, cycle, dut):
+        data = int(dut.tdata_i.value)
+        valid = int(dut.tvalid_i.value)
+        ready = int(dut.tready_o.value)
+        last = int(dut.tlast_i.value)
+        user = int(dut.tuser_i.value)
+        self.ports[cycle] = [
+            ((valid & ready) >> link & 1, user >> link & 1, last >> link & 1, (data >> (64 * link)) & ((1 << 64) - 1))
+            for link in range(NUM_LINKS)
+        ]
+        beats = int(dut.beat_o.value)
+        port = self.ports.get(cycle - self.DELAY)
+        for link in range(NUM_LINKS):
+            beat = (beats >> (self.BEAT_W * link)) & ((1 << self.BEAT_W) - 1)
+            flags = beat >> 64
+            if port is None or cycle - self.DELAY < 1:
+                # The input stages still show their reset value
+                assert flags == 0, f"cycle {cycle} link {link}: beat flags {flags:03b} out of reset"
+                continue
+            taken, user_bit, last_bit, word = port[link]
+            want = (last_bit << 2) | (user_bit << 1) | taken
+            assert flags == want, f"cycle {cycle} link {link}: beat flags {flags:03b}, expected {want:03b}"
+            assert beat & ((1 << 64) - 1) == word, f"cycle {cycle} link {link}: beat data {beat:#x}"
+            self.taken += taken
+
+
 async def run_links(dut, stim, cycles, need=()):
     checker = LinkChecker(stim, cycles)
-    await run_front(dut, stim, cycles, checks=[checker])
+    beats = BeatChecker()
+    await run_front(dut, stim, cycles, checks=[checker, beats])
+    assert beats.taken > 0, "no beat reached the capture tap"
     for name in need:
         assert checker.seen.get(name) or name in checker.flags_seen, f"scenario never raised {name}"
     return checker

@@ -153,6 +153,7 @@ def make_events(rng, count, corner_share):
             "flags": rng.getrandbits(20),
             "vtx_missing": rng.getrandbits(1),
             "commit": int(number == 0 or rng.random() < 0.4),
+            "capture": int(number % 4 == 1),  # passed through, drawn without the generator
             "set": number % 3,
             "built": built,
             "suppressed": rng.getrandbits(7),

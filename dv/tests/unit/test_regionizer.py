@@ -154,6 +154,7 @@ DESC_LAYOUT = [
     ("suppressed", 7, False),
     ("built", 7, False),
     ("set", 2, False),
+    ("capture", 1, False),
     ("commit", 1, False),
     ("vtx_missing", 1, False),
     ("flags", 20, False),
@@ -164,6 +165,22 @@ FLAGS_W = 5
 XOBJ_W = 86  # valid, parity, eta, phi, word
 LANE_W = 65
 GROUP_W = 1 + 12 + NUM_LINKS * LANE_W
+
+
+# CAPTURE TRIGGER
+MARK_CYCLE = 65  # descriptor formed, mark shown one cycle later
+MODE_IMMEDIATE, MODE_NEXT, MODE_CROSSING, MODE_ERROR = range(4)
+
+
+@dataclass
+class Trigger:
+    live: int = 0
+    mode: int = MODE_IMMEDIATE
+    bx: int = 0
+    mask: int = 0
+
+    def value(self):
+        return (self.live << 34) | (self.mode << 32) | (self.bx << 20) | self.mask
 
 
 # SCENARIO
@@ -197,6 +214,7 @@ class Scenario:
         self.commit_now = []
         self.next_start = first_start
         self.receivers = False  # exchange objects from the receive units, not from xobj_i
+        self.capture = [(0, Trigger())]  # (cycle, capture_i) in cycle order
 
     def add_event(self, commit=False, headers=None, flags=None, gap=0, bx=None):
         number = len(self.events)
@@ -223,6 +241,25 @@ class Scenario:
             if when <= cycle:
                 current = value
         return current
+
+    def set_capture(self, cycle, trigger):
+        self.capture.append((cycle, trigger))
+        self.capture.sort(key=lambda item: item[0])
+
+    def marked(self, event):
+        """Capture mark of the spec: armed at the event start, live and triggered at the descriptor."""
+        armed = self.shadow_at(event.start, self.capture).live
+        trigger = self.shadow_at(event.start + MARK_CYCLE, self.capture)
+        if not (armed and trigger.live):
+            return False
+        if trigger.mode == MODE_NEXT:
+            return True
+        if trigger.mode == MODE_CROSSING:
+            return trigger.bx == event.bx
+        if trigger.mode == MODE_ERROR:
+            flags = sum(f << (FLAGS_W * link) for link, f in enumerate(event.flags))
+            return flags & trigger.mask != 0
+        return False
 
     def set_halo(self, cycle, halo):
         self.halo_shadow.append((cycle, halo))
@@ -503,6 +540,7 @@ def build_inputs(scenario):
         row["xobj_i"] = 0 if scenario.receivers else xobjs.get(cycle, 0)
         row["rx_path_i"] = int(scenario.receivers)
         row["halo_i"] = groups.get(cycle, 0)
+        row["capture_i"] = scenario.shadow_at(cycle, scenario.capture).value()
         rows.append(row)
     return rows
 
@@ -531,6 +569,7 @@ IDLE = {
     "xobj_i": 0,
     "rx_path_i": 0,
     "halo_i": 0,
+    "capture_i": 0,
 }
 
 
@@ -540,6 +579,8 @@ class Checker:
         self.read = {}  # cycle -> (event, stores, vertex)
         self.stream = {}  # cycle -> (event, slot, expected track or None)
         self.desc = {}  # cycle -> expected descriptor
+        self.marks = {}  # cycle -> expected mark_o
+        self.marked = 0
         self.missing_swaps = set()
         self.vertex_missing_seen = []
         self.accepted = [0] * NUM_LINKS
@@ -569,11 +610,14 @@ class Checker:
                 "built": 0,
                 "set": event.set,
                 "commit": int(event.commit),
+                "capture": int(scenario.marked(event)),
                 "vtx_missing": int(vertex is None),
                 "flags": flags,
                 "bx": event.bx,
                 "objects": scenario.class_counts(event),
             }
+            if scenario.marked(event):
+                self.marks[event.start + MARK_CYCLE + 1] = (1 << 13) | (event.parity << 12) | event.bx
             until = events[index + 1].start + STREAM if index + 1 < len(events) else scenario.end_cycle()
             for cycle in range(event.start + STREAM, until):
                 self.desc[cycle] = descriptor
@@ -588,6 +632,12 @@ class Checker:
             got["objects"] = [(got["objects"] >> (8 * link)) & 0xFF for link in range(NUM_LINKS)]
             assert got == self.desc[cycle], f"cycle {cycle}: descriptor {got} != {self.desc[cycle]}"
             self.checks += 1
+        mark = read(dut, "mark_o")
+        if cycle in self.marks:
+            assert mark == self.marks[cycle], f"cycle {cycle}: mark {mark:#x} != {self.marks[cycle]:#x}"
+            self.marked += 1
+        else:
+            assert mark >> 13 == 0, f"cycle {cycle}: mark {mark:#x} for no event"
         counters = read(dut, "cnt_o")
         for link in range(NUM_LINKS):
             outside = (counters >> (2 * link)) & 1
@@ -683,6 +733,7 @@ class Checker:
         assert len(self.vertex_missing_seen) == len(seen), "vertex_missing_o pulsed twice for one event"
         expected = sorted(self.missing_swaps)
         assert seen == self.missing_swaps, f"vertex missing for events {sorted(seen)}, expected {expected}"
+        assert self.marked == len(self.marks), f"{self.marked} marks seen, {len(self.marks)} expected"
         expected_stream = NUM_SLOTS * len(self.scenario.events)
         assert self.checks >= expected_stream, "fewer checks than stream slots"
         assert self.sent == sum(len(lanes) for _, lanes in self.group.values())
@@ -862,6 +913,43 @@ async def random_events(dut):
                 scenario.set_shadow(event.start - 10, commits[number])
         fill_random(rng, scenario, scenario.geometry_of)
         await run_scenario(dut, scenario)
+
+
+@cocotb.test()
+async def capture_mark(dut):
+    """Capture marks under a trigger that changes between and inside events, in every mode."""
+    rng = random.Random(116)
+    scenario = Scenario()
+    events = []
+    for _ in range(40):
+        flags = [rng.getrandbits(FLAGS_W) if rng.random() < 0.25 else 0 for _ in range(NUM_LINKS)]
+        events.append(scenario.add_event(flags=flags, bx=rng.randint(0, BX_PER_ORBIT - 1)))
+    cycle = events[0].start - 20
+    while cycle < events[-1].start + MARK_CYCLE:
+        # The crossing number is mostly that of the next descriptor, so the crossing mode hits
+        upcoming = [e for e in events if e.start + MARK_CYCLE >= cycle]
+        target = upcoming[0] if upcoming and rng.random() < 0.6 else rng.choice(events)
+        mask = rng.getrandbits(20) if rng.random() < 0.5 else 1 << rng.randrange(20)
+        trigger = Trigger(live=int(rng.random() < 0.7), mode=rng.randrange(4), bx=target.bx, mask=mask)
+        scenario.set_capture(cycle, trigger)
+        cycle += rng.choice([5, 17, 30, 48, 60])
+    fill_random(rng, scenario, scenario.geometry_of)
+
+    cases = Counter()
+    for event in events:
+        armed = scenario.shadow_at(event.start, scenario.capture).live
+        trigger = scenario.shadow_at(event.start + MARK_CYCLE, scenario.capture)
+        if scenario.marked(event):
+            cases[f"marked mode {trigger.mode}"] += 1
+        elif armed and trigger.live:
+            cases[f"missed mode {trigger.mode}"] += 1
+        elif armed != trigger.live:
+            cases["armed" if armed else "live late"] += 1
+    for case in ("marked mode 1", "marked mode 2", "marked mode 3", "missed mode 0", "missed mode 2", "missed mode 3",
+                 "armed", "live late"):
+        assert cases[case], f"scenario has no {case} event: {dict(cases)}"
+    checker = await run_scenario(dut, scenario)
+    assert checker.marked == sum(cases[f"marked mode {mode}"] for mode in (1, 2, 3))
 
 
 @cocotb.test()

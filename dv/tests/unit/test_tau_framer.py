@@ -41,7 +41,7 @@ TAU = Layout([("valid", 1, False), ("iso", 13, False), ("charge", 7, True), ("st
 CFG = Layout([("seed_threshold", 14, False), ("signal_dr2", 16, False), ("iso_dr2", 16, False),
               ("rel_iso", 8, False)])
 TAP_EVT = Layout([("bx", 12, False), ("flags", 20, False), ("vtx_missing", 1, False), ("halo", 2, False),
-                  ("commit", 1, False), ("written", 1, False), ("emitted", 7, False)])
+                  ("commit", 1, False), ("capture", 1, False), ("written", 1, False), ("emitted", 7, False)])
 TAU_EVT = Layout([("tap", TAP_EVT.width, False), ("seeds", 4, False), ("lost_seeds", 7, False)])
 COUNTS = Layout([("frame_written", 1, False), ("frame_dropped", 1, False), ("taus", 4, False),
                  ("isolated", 4, False), ("lost_seeds", 7, False)])
@@ -139,6 +139,7 @@ class TauEvent:
         # Fields that the frame does not carry
         self.commit = rng.randrange(2)
         self.pup_written = rng.randrange(2)
+        self.capture = 0  # set by the capture test only
         self.cfg_other = dict(seed_threshold=rng.randrange(1 << 14), signal_dr2=rng.randrange(1 << 16),
                               iso_dr2=rng.randrange(1 << 16))
         self.close_offsets = [PE_STEP * pe for pe in range(NUM_PES)]  # from CLOSE_CYCLE
@@ -167,7 +168,8 @@ class TauEvent:
 
     def record(self):
         tap = TAP_EVT.pack(dict(bx=self.bx, flags=self.flags, vtx_missing=self.vtx_missing, halo=self.halo,
-                                commit=self.commit, written=self.pup_written, emitted=self.emitted))
+                                commit=self.commit, capture=self.capture, written=self.pup_written,
+                                emitted=self.emitted))
         return TAU_EVT.pack(dict(tap=tap, seeds=len(self.taus), lost_seeds=self.lost_seeds))
 
     def outcome(self):
@@ -274,6 +276,8 @@ class Bench:
         decisions = {}  # decision cycle to event index
         expected, received, levels = [], [], []
         counts = {}
+        spy_expected = {}  # cycle -> spy_o
+        self.spy_words = []  # written bit of every captured word seen
         beat, current, held = 0, [], None
         transfers = 0
         cfg = self.junk.getrandbits(CFG.width)
@@ -301,6 +305,7 @@ class Bench:
                 transfers = 0
                 beat, current, held = 0, [], None
                 counts.clear()
+                spy_expected.clear()
                 cycle += reset_cycles
                 self.hit("reset")
 
@@ -333,8 +338,13 @@ class Bench:
                 event = events[index]
                 level = buffer.waiting(cycle)
                 levels.append(level)
+                pending = int(buffer.drop_pending)
                 written, dropped = buffer.decide(cycle, cycle + HEADER_CYCLE - DECISION_CYCLE)
                 counts[cycle + 1] = event.counts(written)
+                # A captured frame goes to the capture one cycle after each word forms, written or dropped
+                if event.capture:
+                    for number, word in enumerate(event.frame(pending)):
+                        spy_expected[cycle + 1 + number] = (1 << 71) | (int(written) << 70) | (number << 64) | word
                 if written:
                     expected.append((index, event.frame(dropped), cycle + HEADER_CYCLE - DECISION_CYCLE))
                     self.hit("dropped_flag" if dropped else "written")
@@ -348,6 +358,13 @@ class Bench:
             cnt = read(dut.cnt_o)
             want = counts.pop(cycle, 0)
             assert cnt == want, (f"cycle {cycle}: cnt_o {COUNTS.unpack(cnt)}, expected {COUNTS.unpack(want)}")
+
+            # CAPTURE TAP
+            spy = read(dut.spy_o)
+            want = spy_expected.pop(cycle, 0)
+            assert spy == want, f"cycle {cycle}: spy_o {spy:#x}, expected {want:#x}"
+            if want:
+                self.spy_words.append((want >> 70) & 1)
 
             # INPUT DRIVE
             close = closes.get(cycle)
@@ -374,6 +391,7 @@ class Bench:
 
         # FRAMES
         assert not counts, f"counts not seen: {counts}"
+        assert not spy_expected, f"captured words left at cycles {sorted(spy_expected)}"
         assert not decisions, f"decisions not made: {decisions}"
         assert len(received) == len(expected), (
             f"{len(received)} frames on the lane, expected {len(expected)} (levels {levels})")
@@ -570,6 +588,26 @@ async def random_backpressure(dut):
     assert any(level > BUFFER_LIMIT for level in levels), f"no drop in {levels}"
     assert any(0 < level <= BUFFER_LIMIT for level in levels), f"no written frame behind a backlog in {levels}"
     assert bench.cases.get("dropped_flag"), f"no frame flagged after a drop in {bench.cases}"
+
+
+@cocotb.test()
+async def capture_tap(dut):
+    """Captured frames, written and dropped, next to uncaptured ones and back to back."""
+    bench = await start(dut, 80 * 100 + 4000)
+    rng = random.Random(59)
+    events = [TauEvent(rng) for _ in range(80)]
+    for number, event in enumerate(events):
+        event.capture = int(number in (1, 2, 3, 7) or (number > 8 and rng.random() < 0.4))
+    bases = grid(len(events), random.Random(61))
+
+    pattern = []
+    while len(pattern) < bases[-1] + HEADER_CYCLE + 200:
+        pattern += [0] * rng.choice([0, 0, 1, 3, 10, 30, 90, 150])
+        pattern += [1] * rng.choice([1, 2, 5, 20, 60])
+
+    await bench.run(events, bases, lambda cycle: pattern[cycle] if cycle < len(pattern) else 1)
+    assert len(bench.spy_words) == FRAME_WORDS * sum(event.capture for event in events)
+    assert set(bench.spy_words) == {0, 1}, "captured frames not both written and dropped"
 
 
 @cocotb.test()
