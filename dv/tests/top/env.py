@@ -12,7 +12,8 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStream
 from common.runner import start_clock, watchdog
 
 from . import checks
-from .registers import COUNTERS, HIST_BINS, HIST_PENDING, HIST_SWAP, HISTOGRAMS, REG, hist_window
+from .registers import (BANK_STRIDE, BANK_WORDS, COUNTERS, FRAME_SPANS, HIST_BINS, HIST_PENDING, HIST_SWAP,
+                        HISTOGRAMS, REG, STATUS_BUSY, STATUS_DONE, capture_ctrl, hist_window, spy_addr)
 from .stimulus import LINKS
 
 FRAME_WORDS = 48
@@ -380,6 +381,103 @@ class TopEnv:
             bins.append([await self.read(hist_window(histogram, bin_index)) for bin_index in range(HIST_BINS)])
         return checks.HistogramReadout(status, events, bins, [])
 
+    # CAPTURE AND PLAYBACK
+
+    async def burst(self, accesses):
+        """Queue (write, addr, data) accesses back to back and return the read data in order.
+
+        Each access follows the previous one with no idle cycle, so a zero-wait access
+        takes two cycles. No other access may be queued while a burst runs, because
+        the master hands read data back in one queue.
+        """
+        ids = []
+        for write, addr, data in accesses:
+            if write:
+                self.apb.write_nowait(addr, data, 0xF)
+            else:
+                ids.append(self.apb.read_nowait(addr))
+        await self.apb.wait()
+        wanted, values = set(ids), {}
+        while self.apb.queue_rx:
+            data, tx_id = self.apb.queue_rx.popleft()
+            if tx_id in wanted:
+                values[tx_id] = int.from_bytes(data, "little")
+        missing = [tx_id for tx_id in ids if tx_id not in values]
+        if missing:
+            raise AssertionError(f"{len(missing)} burst read(s) returned no data")
+        return [values[tx_id] for tx_id in ids]
+
+    async def read_spy(self, buffer, first_word, count, flags=True):
+        """Read count words of a buffer from first_word on, as (word, flags or None) pairs.
+
+        SPY_FLAGS is read after the high half, because only a low-half read loads it.
+        """
+        link = buffer < 4
+        accesses = [(True, REG["SPY_ADDR"], spy_addr(buffer, first_word))]
+        for _ in range(count):
+            accesses += [(False, REG["SPY_DATA"], 0), (False, REG["SPY_DATA"], 0)]
+            if link and flags:
+                accesses.append((False, REG["SPY_FLAGS"], 0))
+        values = iter(await self.burst(accesses))
+        words = []
+        for _ in range(count):
+            low, high = next(values), next(values)
+            word_flags = next(values) if link and flags else None
+            words.append((low | high << 32, word_flags))
+        return words
+
+    async def read_capture(self, link_words=None, extra=2):
+        """Read the link buffers and every frame span, plus extra words after each frame span.
+
+        link_words maps a bank to the number of its words read from word 0, both
+        banks with two words past the bank by default. Returns {buffer: {word:
+        (data, flags)}}.
+        """
+        link_words = link_words or {0: BANK_WORDS + extra, 1: BANK_WORDS + extra}
+        readback = {}
+        for link in range(4):
+            readback[link] = {}
+            for bank, count in sorted(link_words.items()):
+                first = BANK_STRIDE * bank
+                for offset, item in enumerate(await self.read_spy(link, first, count)):
+                    readback[link][first + offset] = item
+        for buffer, spans in FRAME_SPANS.items():
+            readback[buffer] = {}
+            for first, count, _ in spans:
+                for offset, item in enumerate(await self.read_spy(buffer, first, count + extra)):
+                    readback[buffer][first + offset] = item
+        return readback
+
+    async def load_bank(self, link, bank, words):
+        """Load one bank of a link buffer with (data, flags) words, by the load sequence of the spec."""
+        accesses = [(True, REG["SPY_ADDR"], spy_addr(link, BANK_STRIDE * bank))]
+        for data, flags in words:
+            accesses += [(True, REG["SPY_FLAGS"], flags), (True, REG["SPY_DATA"], data & 0xFFFF_FFFF),
+                         (True, REG["SPY_DATA"], data >> 32)]
+        await self.burst(accesses)
+
+    async def arm(self, mode, cycle=None):
+        """Write ARM with mode, at once or with its access phase in cycle. Returns the access cycle."""
+        if cycle is None:
+            await self.write(REG["CAPTURE_CTRL"], capture_ctrl(mode))
+            return self.cycle
+        await self.access_at(cycle, True, REG["CAPTURE_CTRL"], capture_ctrl(mode))
+        return cycle
+
+    async def poll_capture(self, until=STATUS_DONE, clear=False, limit=4000):
+        """Read CAPTURE_STATUS back to back until the bits of until are all set (or all clear) and return it."""
+        reads = 0
+        while reads < limit:
+            values = await self.burst([(False, REG["CAPTURE_STATUS"], 0)] * 8)
+            reads += len(values)
+            for status in values:
+                if (status & until == 0) if clear else (status & until == until):
+                    return status
+        raise AssertionError(f"CAPTURE_STATUS 0x{until:x} not {'clear' if clear else 'set'} after {reads} reads")
+
+    async def wait_not_busy(self, limit=4000):
+        return await self.poll_capture(STATUS_BUSY, clear=True, limit=limit)
+
     # OUTPUT LANES
 
     def set_out_pause(self, pause):
@@ -561,7 +659,7 @@ class TopEnv:
         return values
 
     def trace(self, segment, end_cycle, out_transfers=None, pup_transfers=None, jet_transfers=None,
-              tau_transfers=None):
+              tau_transfers=None, buffers=None):
         from gpf_model import Trace
         from gpf_model.halo import HaloBeat
 
@@ -578,10 +676,11 @@ class TopEnv:
             tau_transfers=tau_transfers,
             end_cycle=end_cycle,
             halo_in=halo_in,
+            buffers=buffers,
         )
 
     def run_model(self, segment, end_cycle, lane_always_ready, pup_always_ready=True, jet_always_ready=True,
-                  tau_always_ready=True):
+                  tau_always_ready=True, buffers=None):
         """Model run of one segment, each lane on nominal transfers when always ready, else on its observed ones."""
         from gpf_model import Model
 
@@ -589,7 +688,7 @@ class TopEnv:
         pup_transfers = None if pup_always_ready else [cycle for cycle, _, _ in segment.pup]
         jet_transfers = None if jet_always_ready else [cycle for cycle, _, _ in segment.jet]
         tau_transfers = None if tau_always_ready else [cycle for cycle, _, _ in segment.tau]
-        trace = self.trace(segment, end_cycle, out_transfers, pup_transfers, jet_transfers, tau_transfers)
+        trace = self.trace(segment, end_cycle, out_transfers, pup_transfers, jet_transfers, tau_transfers, buffers)
         if os.environ.get("GPF_TRACE_DIR"):
             self.dump(trace, segment)
         return Model().run(trace)
@@ -602,6 +701,8 @@ class TopEnv:
         record = dict(vars(trace), out=segment.out, pup=segment.pup, jet=segment.jet, tau=segment.tau,
                       observed_apb=segment.apb,
                       halo_in=segment.halo_in, halo_out=segment.halo_out)
+        if trace.buffers is not None:
+            record["buffers"] = [[vars(word) for word in words] for words in trace.buffers]
         (folder / f"{self.name}_{index}.json").write_text(json.dumps(record))
 
     async def finish(self, lane_always_ready=True, min_frames=1):
@@ -644,7 +745,9 @@ class TopEnv:
             pup_ready = not self.pup_paused and segment.pup_stalls == 0
             jet_ready = not self.jet_paused and segment.jet_stalls == 0
             tau_ready = not self.tau_paused and segment.tau_stalls == 0
-            result = self.run_model(segment, segment.end_cycle, ready, pup_ready, jet_ready, tau_ready)
+            # The capture buffers are not reset, so each segment starts from the buffers the one before left
+            buffers = self.results[-1].buffers if index and self.results else None
+            result = self.run_model(segment, segment.end_cycle, ready, pup_ready, jet_ready, tau_ready, buffers)
             report = checks.check_lanes(segment, result, final, ready, pup_ready, errors=self._error,
                                         jet_ready=jet_ready, tau_ready=tau_ready)
             hist_report = checks.check_histograms(segment, result, errors=self._error,

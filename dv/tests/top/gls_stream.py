@@ -13,7 +13,8 @@ from gpf_model import generator
 
 from . import checks
 from .helpers import counter_reads
-from .traffic import FIRST_BX, first_phase0, start
+from .registers import BANK_STRIDE, FRAME_A, MODE_NEXT, REG, capture_ctrl, capture_fields
+from .traffic import FIRST_BX, LEAD_IN, first_phase0, start
 
 EVENTS = 5
 PROGRESS_CYCLES = 500
@@ -25,6 +26,8 @@ LANES = ["out", "pup", "jet", "tau"]  # the main, the PUPPI, the jet and the tau
 CONTROL_OUTPUTS = ["trk_tready_o", "had_tready_o", "em_tready_o", "mu_tready_o", "pready_o", "pslverr_o"]
 CONTROL_OUTPUTS += [f"{lane}_{port}" for lane in LANES for port in ("tvalid_o", "tlast_o")] + HALO_OUTPUTS
 RESET_CYCLES = 4
+LINK_TRACKS = 0
+CAPTURED_LINK_WORDS = 16
 
 
 def unknown(signal):
@@ -104,7 +107,8 @@ async def full_occupancy_gate_level(dut):
     against their textbook loops, and the counters. Once the lanes are quiet
     the histogram banks are swapped, and the environment closes with a
     readout of the frozen bank against the model, which must hold every
-    started event.
+    started event. The first started event is captured, and the start of
+    its track trace and its main frame are read back against the model.
     """
     begin = time.monotonic()
     env = await start(dut, "full_occupancy_gate_level", EVENTS + 1)
@@ -112,16 +116,25 @@ async def full_occupancy_gate_level(dut):
     cocotb.start_soon(report_progress(dut, env))
     source = generator.Generator("occupancy")
 
-    # The first event only becomes the lock candidate
+    # The first event only becomes the lock candidate, and the first started one is captured
+    await env.write(REG["CAPTURE_CTRL"], capture_ctrl(MODE_NEXT))
     events = [source.full_occupancy(bx) for bx in generator.bx_sequence(FIRST_BX, EVENTS + 1)]
     lags = generator.random_lags(source.rng, len(events))
-    env.plan(generator.stream(events, first_phase0(env), lags), exact=True)
+    env.plan(generator.stream(events, max(first_phase0(env), env.cycle + LEAD_IN), lags), exact=True)
 
     # HISTOGRAMS
     # The lanes drain long after the last update, so the swap freezes every event
     await env.drain()
+    status = capture_fields(await env.poll_capture())
+    await env.read_spy(LINK_TRACKS, BANK_STRIDE * status["bank"], CAPTURED_LINK_WORDS)
+    await env.read_spy(FRAME_A, 0, checks.FRAME_WORDS)
     await env.swap()
     await env.finish(min_frames=EVENTS)
+    known = sum(1 for access, response in zip(env.segment.apb, env.results[-1].apb_responses)
+                if not access[1] and access[2] == REG["SPY_DATA"] and response is not None
+                and response[0] is not None)
+    assert known >= 2 * (CAPTURED_LINK_WORDS + checks.FRAME_WORDS), (
+        f"the model predicts {known} of the captured halves read back")
     problems = checks.every_event_frozen(env.closing_readout, counter_reads(env)["EVENTS"], EVENTS)
     assert not problems, f"{len(problems)} histogram check(s) failed, first: {problems[0]}"
 

@@ -32,6 +32,7 @@ module gpf_top_cover
     input logic        pready_o,
     input logic [11:0] paddr_i,
     input logic [31:0] prdata_o,
+    input logic [31:0] pwdata_i,
 
     input logic [NumLinks-1:0] hdr_valid,
     input logic                locked,
@@ -1148,6 +1149,71 @@ module gpf_top_cover
   end
 
   `GPF_COVER(HistResetInUpdate, hist_reset_in_update_q)
+
+  // LINK CAPTURE AND PLAYBACK
+  // Taken at the APB port alone. The buffer that SPY_ADDR selects is followed from its accepted
+  // writes, and the lock from the latest STATUS read, so a test reads STATUS before it enables
+  // playback.
+  localparam logic [9:0] StatusWord = 10'h004;
+  localparam logic [9:0] CaptureCtrlWord = 10'h200;
+  localparam logic [9:0] CaptureStatusWord = 10'h203;
+  localparam logic [9:0] PlaybackCtrlWord = 10'h204;
+  localparam logic [9:0] SpyAddrWord = 10'h208;
+  localparam logic [9:0] SpyDataWord = 10'h209;
+
+  logic       apb_end;
+  logic       apb_accepted;
+  logic       apb_refused;
+  logic [2:0] spy_buffer_q;
+  logic       spy_link;
+  logic       locked_read_q;
+  logic       playback_enable_q;
+  logic       arm_write;
+  logic       status_read;
+  logic       playback_start;
+
+  assign apb_end = psel_i && penable_i && pready_o;
+  assign apb_accepted = apb_end && !pslverr_o;
+  assign apb_refused = apb_end && pslverr_o;
+  assign spy_link = spy_buffer_q < 3'd4;
+  assign arm_write = pwrite_i && paddr_i[11:2] == CaptureCtrlWord && pwdata_i[0] && !pwdata_i[1];
+  assign status_read = apb_accepted && !pwrite_i && paddr_i[11:2] == CaptureStatusWord;
+  assign playback_start = apb_accepted && pwrite_i && paddr_i[11:2] == PlaybackCtrlWord
+      && pwdata_i[0] && !playback_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spy_buffer_q      <= '0;
+      locked_read_q     <= 1'b0;
+      playback_enable_q <= 1'b0;
+    end else if (apb_accepted) begin
+      if (pwrite_i && paddr_i[11:2] == SpyAddrWord) spy_buffer_q <= pwdata_i[10:8];
+      if (!pwrite_i && paddr_i[11:2] == StatusWord) locked_read_q <= prdata_o[0];
+      if (pwrite_i && paddr_i[11:2] == PlaybackCtrlWord) playback_enable_q <= pwdata_i[0];
+    end
+  end
+
+  `GPF_COVER(CaptureArmImmediate, apb_accepted && arm_write && pwdata_i[5:4] == 2'd0)
+  `GPF_COVER(CaptureArmNextEvent, apb_accepted && arm_write && pwdata_i[5:4] == 2'd1)
+  `GPF_COVER(CaptureArmCrossing, apb_accepted && arm_write && pwdata_i[5:4] == 2'd2)
+  `GPF_COVER(CaptureArmError, apb_accepted && arm_write && pwdata_i[5:4] == 2'd3)
+
+  // Refusals, one point per kind
+  `GPF_COVER(CaptureArmRefused, apb_refused && arm_write)
+  `GPF_COVER(SpyLinkReadRefused,
+             apb_refused && !pwrite_i && paddr_i[11:2] == SpyDataWord && spy_link)
+  `GPF_COVER(SpyLinkWriteRefused,
+             apb_refused && pwrite_i && paddr_i[11:2] == SpyDataWord && spy_link)
+  `GPF_COVER(SpyFrameWriteRefused,
+             apb_refused && pwrite_i && paddr_i[11:2] == SpyDataWord && !spy_link)
+  `GPF_COVER(SpyAddrRefused, apb_refused && pwrite_i && paddr_i[11:2] == SpyAddrWord)
+
+  `GPF_COVER(CaptureLateRead, status_read && prdata_o[5])
+  `GPF_COVER(CaptureFrameDroppedRead, status_read && prdata_o[19:16] != '0)
+  `GPF_COVER(CaptureAbortAfterMarkRead, status_read && prdata_o[1] && prdata_o[4])
+
+  `GPF_COVER(PlaybackStartLocked, playback_start && locked_read_q)
+  `GPF_COVER(PlaybackStartUnlocked, playback_start && !locked_read_q)
 
 endmodule
 

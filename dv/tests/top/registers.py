@@ -49,7 +49,7 @@ REG.update({f"PUPPI_RMS{band}": 0x0A0 + 4 * band for band in range(4)})
 REG.update({f"HAD_RES{entry}": 0x100 + 4 * entry for entry in range(16)})
 REG.update({f"EM_RES{entry}": 0x140 + 4 * entry for entry in range(16)})
 
-VERSION = 0x00010500
+VERSION = 0x00010600
 
 # Reset value and writable bits of the jet settings
 JET_SETTINGS = {
@@ -159,3 +159,92 @@ def hist_widths(widths):
 def is_hist_address(address):
     register = address & 0xFFC
     return 0x018 <= register <= 0x024 or HIST_WINDOW <= register < HIST_WINDOW + 128 * HISTOGRAMS
+
+# LINK CAPTURE AND PLAYBACK
+REG.update({
+    "CAPTURE_CTRL": 0x800,
+    "CAPTURE_BX": 0x804,
+    "CAPTURE_MASK": 0x808,
+    "CAPTURE_STATUS": 0x80C,
+    "PLAYBACK_CTRL": 0x810,
+    "PLAYBACK_BX": 0x814,
+    "PLAYBACK_STATUS": 0x818,
+    "SPY_ADDR": 0x820,
+    "SPY_DATA": 0x824,
+    "SPY_FLAGS": 0x828,
+})
+
+CAPTURE_ARM = 1 << 0
+CAPTURE_ABORT = 1 << 1
+CAPTURE_MODE_LOW = 4
+MODE_IMMEDIATE, MODE_NEXT, MODE_CROSSING, MODE_ERROR = range(4)
+CAPTURE_MASK_ALL = 0xFFFFF
+FLAG_BITS = {"bx_mismatch": 0, "truncated": 1, "overlong": 2, "missing": 3, "framing": 4}
+
+STATUS_ARMED = 1 << 0
+STATUS_MARKED = 1 << 1
+STATUS_DONE = 1 << 2
+STATUS_BUSY = 1 << 3
+STATUS_ABORTED = 1 << 4
+STATUS_LATE = 1 << 5
+STATUS_BANK = 1 << 6
+
+PLAYBACK_ENABLE = 1 << 0
+PLAYBACK_BANK = 1 << 1
+PLAYBACK_REWRITE = 1 << 2
+PLAYBACK_ON = 1 << 0
+PLAYBACK_SOURCE = 1 << 1
+PLAYBACK_STATUS_BANK = 1 << 2
+
+FLAG_TAKEN = 1 << 0
+FLAG_TUSER = 1 << 1
+FLAG_TLAST = 1 << 2
+
+BUFFER_WORDS = 128
+BANK_WORDS = 48
+BANK_STRIDE = 64
+FRAME_A, FRAME_B = 4, 5
+SPY_BUFFERS = 6
+
+# Words of each frame buffer, with the lane whose frame lands there (main, PUPPI, jet, tau)
+FRAME_SPANS = {
+    FRAME_A: ((0, 48, 0), (64, 20, 2)),
+    FRAME_B: ((0, 48, 1), (64, 10, 3)),
+}
+
+SPY_COUNTERS = ("CAPTURES", "PLAY_CADENCES") + tuple(f"PLAY_DISCARDED{link}" for link in range(len(LINKS)))
+for index, name in enumerate(SPY_COUNTERS):
+    COUNTERS[name] = 0x388 + 4 * index
+
+
+def capture_ctrl(mode, arm=True, abort=False):
+    return int(arm) | int(abort) << 1 | (mode & 0x3) << CAPTURE_MODE_LOW
+
+
+def capture_fields(status):
+    """CAPTURE_STATUS split into its fields."""
+    return {
+        "armed": status & 1,
+        "marked": status >> 1 & 1,
+        "done": status >> 2 & 1,
+        "busy": status >> 3 & 1,
+        "aborted": status >> 4 & 1,
+        "late": status >> 5 & 1,
+        "bank": status >> 6 & 1,
+        "mode": status >> 8 & 0x3,
+        "landed": status >> 12 & 0xF,
+        "dropped": status >> 16 & 0xF,
+        "bx": status >> 20 & 0xFFF,
+    }
+
+
+def flag_bit(link, flag):
+    return 1 << (5 * link + FLAG_BITS[flag])
+
+
+def playback_ctrl(enable=True, bank=0, rewrite=False):
+    return int(enable) | (bank & 1) << 1 | int(rewrite) << 2
+
+
+def spy_addr(buffer, word=0, half=0):
+    return (half & 1) | (word & 0x7F) << 1 | (buffer & 0x7) << 8

@@ -16,8 +16,8 @@ from . import stimulus as st
 from .helpers import table_test
 from .lane_runs import (LONG_STALLS, PLAIN_STREAM, VERTEX_Z0, commit_settings, decided, dr2, drops, header_cycles,
                         latency_problems, link_pt, signed, stalls_at, token_problems, wrap, write_settings)
-from .registers import (COUNTERS, HIST_RESET_WIDTHS, REG, jet_cone, jet_ht, jet_seed, region_center, region_core,
-                        region_halo)
+from .registers import (COUNTERS, HIST_RESET_WIDTHS, MODE_ERROR, REG, capture_ctrl, capture_fields, flag_bit,
+                        jet_cone, jet_ht, jet_seed, region_center, region_core, region_halo)
 from .traffic import FIRST_BX, LEAD_IN, first_phase0, rng_for, run_module, start, wait_not_busy
 
 LATENCY = 256
@@ -736,9 +736,14 @@ async def jet_full_occupancy_1000(dut):
     name = "jet_full_occupancy_1000"
     env = await start(dut, name, OCCUPANCY_EVENTS + 1)
     await commit_settings(env, LOW_PUP_SETTINGS)
+
+    # An error capture on framing, which a stream that keeps the input contract never raises
+    await env.write(REG["CAPTURE_MASK"], sum(flag_bit(link, "framing") for link in range(len(LINKS))))
+    await env.write(REG["CAPTURE_CTRL"], capture_ctrl(MODE_ERROR))
     events, lags = occupancy_events(OCCUPANCY_EVENTS + 1)
     env.plan(generator.stream(events, max(first_phase0(env), env.cycle + LEAD_IN), lags), exact=True)
     await env.drain()
+    capture = capture_fields(await env.read(REG["CAPTURE_STATUS"]))
     await env.swap()
     values = await conclude(env, min_frames=OCCUPANCY_EVENTS)
 
@@ -755,6 +760,8 @@ async def jet_full_occupancy_1000(dut):
     missing = [kind for kind in checks.CLASS_IDS if not emitted[kind]]
     if missing:
         problems.append(f"classes never emitted on the main lane: {missing} (emitted {dict(emitted)})")
+    if (capture["armed"], capture["busy"], capture["marked"], capture["mode"]) != (1, 1, 0, MODE_ERROR):
+        problems.append(f"the error capture on framing should still wait, CAPTURE_STATUS {capture}")
 
     lanes = ((checks.OUT, LATENCY), (checks.PUP, LATENCY), (checks.JET, JET_LATENCY),
              (checks.TAU, checks.TAU_LATENCY))
