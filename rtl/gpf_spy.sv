@@ -280,6 +280,8 @@ module gpf_spy
   logic                enable_q;
   logic [   GridW-1:0] phase_q;
   logic [   GridW-1:0] phase;
+  logic [   GridW-1:0] timer_phase_q;
+  logic [   GridW-1:0] timer_phase;
   logic                play_read_q;
   logic [SpyAddrW-1:0] read_word_q;  // link buffer read, played or accessed
   logic                play_stage_q;
@@ -301,13 +303,18 @@ module gpf_spy
   logic [         1:0] first_q;  // phase 0 of a played cadence ahead
   logic                played_q;
 
-  assign running   = play_read_q || play_stage_q || source_q;
+  assign running = play_read_q || play_stage_q || source_q;
   assign own_start = ctrl_i.play_enable && !enable_q && !locked_i && !running;
+
+  // The timer's grid follows every event start, also those that fall while
+  // playback runs on a grid of its own. A locked start after such a playback
+  // must find the timer's latest phase 0, not the playback's.
+  assign timer_phase = evt_start_i ? StartPhase : timer_phase_q;
 
   always_comb begin
     phase = phase_q;
     if (own_start) phase = DecisionPhase;
-    else if (evt_start_i && !running) phase = StartPhase;
+    else if (!running && locked_i) phase = timer_phase;
   end
 
   assign play = phase == DecisionPhase && ctrl_i.play_enable;
@@ -328,6 +335,7 @@ module gpf_spy
       enable_q          <= 1'b0;
       event_next_bx_q   <= '0;
       phase_q           <= '0;
+      timer_phase_q     <= '0;
       play_read_q       <= 1'b0;
       play_stage_q      <= 1'b0;
       source_q          <= 1'b0;
@@ -346,6 +354,7 @@ module gpf_spy
       enable_q        <= ctrl_i.play_enable;
       event_next_bx_q <= bx_advance(evt_ctx_i.bx);
       phase_q         <= (phase == LastPhase) ? '0 : phase + 1'b1;
+      timer_phase_q   <= (timer_phase == LastPhase) ? '0 : timer_phase + 1'b1;
       play_read_q     <= play_read_d;
       play_stage_q    <= play_read_q;
       source_q        <= play_stage_q;

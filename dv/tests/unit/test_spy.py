@@ -1694,14 +1694,10 @@ def test_spy_access():
     run_spy(["buffer_access", "reset_midway"])
 
 
-@pytest.mark.xfail(reason="known issue: a locked playback start right after a playback on a grid of its own "
-                   "starts one cadence late")
 def test_spy_locked_start_after_playback():
     run_spy(["locked_start_after_playback"])
 
 
-@pytest.mark.xfail(reason="known issue: a locked playback start right after a playback on a grid of its own "
-                   "starts one cadence late, which random traffic meets")
 def test_spy_random():
     run_spy(["random_mix"])
 
