@@ -607,3 +607,85 @@ test of ``gpf_hist`` (``test_hist``).
      - ``test_top_hist`` ``hist_absorbed_requests_and_clean_start`` (requests
        absorbed while one waits, a request in the swap cycle, and the clean
        start begun inside an update)
+
+Link capture and playback
+-------------------------
+
+One reviewer who had no part in the plan worked the capture and playback
+cases through the requirements and the plan, cycle by cycle. The five faults
+found are C1 to C5. The test names are those of the top-level cases
+(``test_top_spy``) and of the unit test of ``gpf_spy`` with its link units
+(``test_spy``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Next-event mode is armed during cadence k-1 and takes effect at phase
+       0 of event k. The first swap after that is event k-1's, at phase 12
+       of event k. It finds the unit armed and marks k-1, whose bank was never
+       traced under this arm, so the status pairs a stale trace with k-1's
+       frames.
+     - high
+     - Every event that starts while the capture is armed carries an armed
+       bit from its phase 0, and the swap evaluates the trigger only for an
+       event that carries it. The region store keeps the bit per parity.
+     - ``test_top_spy`` ``arm_before_flagged_event`` and ``arm_every_cycle``,
+       ``test_spy`` ``arm_to_event``, ``test_regionizer`` ``capture_mark``
+   * - C2
+     - Error mode marks an event with no header on any link. If its frames
+       did not come, done would never be set, and after an abort the unit
+       would stay busy and refuse every later arm until reset. A busy bound
+       of 330 cycles is also shorter than the span from the mark to the tau
+       frame.
+     - medium
+     - The capture ends at a fixed count after the mark, in ``P + 389``, the
+       cycle after the tau frame's last write. It never waits for a frame,
+       and a per-lane bit shows which frames landed. After an abort in cycle
+       ``C`` the unit stays busy until ``C + 322``, the end count after the
+       latest mark the abort can follow.
+     - ``test_top_spy`` ``lock_lost_after_mark`` and ``abort_and_rearm``,
+       ``test_spy`` ``lock_loss`` and ``abort_around_mark``
+   * - C3
+     - Crossing mode is armed for a crossing that has not come, so the trace
+       writes every link buffer every cycle. Software loads link 0 for a
+       later playback, and its high-half write meets a trace write on the one
+       write port. Either write is lost, or ``pready_o`` is held low for as
+       long as the trace runs, and the abort that would end it cannot be
+       written.
+     - high
+     - A link buffer write while a trace can be written (``ARMED``) or while
+       playback is on is refused with ``pslverr_o`` and counted, so an APB
+       access never waits on the trace. The link unit asserts that the two
+       writes never meet.
+     - ``test_top_spy`` ``link_write_refused_while_armed`` and
+       ``refused_buffer_accesses``, ``test_regs`` ``spy_refusals``, the
+       proof ``spy`` (no trace and APB write on one port)
+   * - C4
+     - A track header at phase 7 announces 32 objects and 45 follow, with
+       ``tlast`` at phase 52, and error mode captures the event. A 48-word
+       bank keeps 40 objects and no ``tlast``, so its replay is truncated too
+       and its frames differ from the captured ones.
+     - medium
+     - The trace stops at the mark, after phase 65, so the other bank keeps
+       phases 48 to 65 and the receivers' whole window of the event. ``LATE``
+       tells of a beat of the event after phase 47, and exact replay is
+       claimed only for a capture without one.
+     - ``test_top_spy`` ``late_beats_both_banks`` and
+       ``capture_then_replay``, ``test_spy`` ``event_capture``
+   * - C5
+     - Immediate mode is meant for links that the timer cannot lock on. With
+       beats that never carry ``tuser`` the timer has no phase 0, the arm
+       waits for one, nothing is traced, and the unit stays armed until an
+       abort.
+     - medium
+     - Immediate mode records the 48 port cycles after the arm, whatever the
+       timer state.
+     - ``test_top_spy`` ``capture_immediate_hunting``, ``test_spy``
+       ``immediate_capture``

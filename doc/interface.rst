@@ -1817,7 +1817,14 @@ so a write in cycle ``W`` applies to the cadences whose phase 0 is in cycle
 - The start rules apply to a write that changes ``ENABLE`` from 0 to 1 while
   no cadence is played or waits for its sample. A write that keeps
   ``ENABLE`` at 1 starts nothing, and a disable and a new enable that both
-  come before a cadence's sample leave playback on its grid.
+  come before a cadence's sample leave playback on its grid. An enable
+  written after the sample of a cadence that ends playback, while that
+  cadence is still played, takes effect at the first sample after it ends:
+  on the timer's grid while ``LOCKED`` reads 1, else on the playback's own
+  grid.
+- The timer's grid follows every started event, also one that starts while
+  playback runs on a grid of its own, so a locked start after such a
+  playback finds the timer's latest phase 0.
 - Word ``p`` of a played cadence at ``Q`` is read from the buffer in cycle
   ``Q + p - 2``.
 

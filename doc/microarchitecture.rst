@@ -1988,6 +1988,506 @@ Parameters ``Depth`` and ``Width``. One write port (``we_i``, ``waddr_i``,
 cycle after ``re_i``). With ``GPF_MACRO_RAM`` defined it instantiates the ASAP7
 register-file macro (128x64 or 64x64). Otherwise it is a behavioural array.
 
+gpf_spy and gpf_spy_link
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Capture and playback are split into one ``gpf_spy_link`` per link and one
+``gpf_spy``. Each link unit holds its link buffer, a 128x64 RAM behind
+``gpf_ram_1r1w`` with two banks of 48 words (bank b, word p at 64b + p), and
+96 x 3 flag flops (``taken``, ``user``, ``last``) beside it. The link unit also
+holds the source mux in front of its receiver. ``gpf_spy`` holds the two frame
+buffers (128x64 each), the capture and playback control and the access port.
+It steers every link unit through ``spy_link_ctrl_t``. Buffer contents and
+flags are payload and have no reset. Every control flop is reset.
+
+Port cycles count from phase 0 ``P`` of the event (or ``Q`` of the played
+cadence). The receivers hold the port beat of cycle ``T`` in stage A in
+``T + 1`` and in stage B in ``T + 2``, and ``evt_start`` is in ``P + 2``.
+
+Parameters
+^^^^^^^^^^
+
+The defaults are the package values. The formal harness runs two links, a
+6-cycle cadence and 8-word frames with smaller counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Unit
+     - Default
+     - Meaning
+   * - ``Links``
+     - spy
+     - ``NumLinks``
+     - link units steered
+   * - ``Cadence``
+     - both
+     - 48
+     - words per bank, cycles per cadence
+   * - ``Depth``, ``BankStride``
+     - both
+     - 128, 64
+     - buffer words, bank distance (a power of two, ``Depth = 2 * BankStride``)
+   * - ``FrameSecond``
+     - spy
+     - 64
+     - first word of the jet and tau frames
+   * - ``MainWords``, ``JetWords``, ``TauWords``
+     - spy
+     - 48, 20, 10
+     - frame lengths, the last word sets ``LANDED``
+   * - ``ImmediateWords``
+     - spy
+     - 48
+     - words of an immediate capture
+   * - ``LateFirst``, ``LateLast``
+     - spy
+     - 48, 59
+     - phases of late object beats
+   * - ``EndCount``
+     - spy
+     - 321
+     - ``DONE`` from mark cycle + ``EndCount`` (``P + 389``)
+   * - ``AbortCount``
+     - spy
+     - 323
+     - ``BUSY`` 0 from abort access cycle + ``AbortCount``
+
+Internal interface
+^^^^^^^^^^^^^^^^^^
+
+``spy_link_ctrl_t`` comes from flops of ``gpf_spy``. All link units share
+every field except the two access strobes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Cycle
+     - Meaning
+   * - ``trace_write``
+     - ``T + 3``
+     - write the registered stage-B beat of port cycle ``T`` to ``write_word``
+   * - ``apb_write``
+     - a2
+     - write ``{apb_flags, apb_data}`` to ``write_word``, this link only
+   * - ``write_word``
+     - with the write
+     - buffer word of either write
+   * - ``play_read``
+     - ``Q + p - 2``
+     - read ``read_word`` for phase ``p`` of a played cadence
+   * - ``apb_read``
+     - a2
+     - read ``read_word`` for the access port, this link only
+   * - ``read_word``
+     - with the read
+     - buffer word of either read
+   * - ``rewrite``, ``play_bx``
+     - ``Q + p - 1``
+     - rewrite bits 11:0 of the word read in the cycle before, when its
+       ``user`` flag is set
+
+``spy_link_read_t`` is the flop that holds the word and flags read two cycles
+earlier. It is the played beat in a played cycle and the access word in a4.
+
+Capture
+^^^^^^^
+
+An arm is seen on ``ctrl_i.arm`` in ``C + 1`` and sets ``ARMED`` and ``BUSY``
+at that edge. In the event modes ``trigger_o.live`` is set with ``ARMED``, so
+the region store samples the armed bit at ``evt_start`` and again at its
+fetch. We keep our own armed bit per parity for the checks.
+
+The trace pointer (bank, offset) names the word written in the current cycle.
+Every ``evt_start`` loads word 0 of the bank of the event's parity for the
+next cycle, and the pointer otherwise steps through 48 words and flips the
+bank. The trace is switched on by the first ``evt_start`` that sees ``live``,
+and off by the accepted mark, the abort or the last immediate word. The write
+strobe is registered from the next-cycle pointer and gated with ``SOURCE`` of
+three cycles earlier, so played cycles leave their words as they were. Each
+link unit registers the receiver's stage-B beat once and writes it with its
+flags.
+
+.. list-table:: Capture in an event mode, arm in ``C``, event at ``P >= C``
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - ``C + 1``
+     - ``ctrl_i.arm``, mode, crossing number and mask taken
+   * - ``C + 2``
+     - ``ARMED``, ``BUSY``, ``trigger_o.live`` read 1
+   * - ``P + 2``
+     - ``evt_start`` with ``live``: trace on, pointer to word 0 of bank ``k mod 2``
+   * - ``P + 3``
+     - phase 0 written
+   * - ``P + 51`` to ``P + 62``
+     - receivers' kept and overflow pulses of phases 48 to 59 set the late
+       bit of their parity
+   * - ``P + 68``
+     - ``mark_i`` accepted when ``live`` and no abort: last trace write
+       (phase 65), end timer loaded
+   * - ``P + 69``
+     - ``ARMED`` 0, ``MARKED``, ``BANK``, ``LATE``, crossing number
+   * - ``P + 254`` to ``P + 301``
+     - main frame to A 0 to 47, PUPPI frame to B 0 to 47
+   * - ``P + 302``
+     - ``LANDED`` and ``DROPPED`` of main and PUPPI
+   * - ``P + 362`` to ``P + 381``
+     - jet frame to A 64 to 83, ``LANDED`` from ``P + 382``
+   * - ``P + 379`` to ``P + 388``
+     - tau frame to B 64 to 73, ``LANDED`` from ``P + 389``
+   * - ``P + 389``
+     - ``DONE`` 1, ``BUSY`` 0, ``cnt_o.captured`` pulse
+
+An immediate arm starts a two-cycle lead and writes port cycles ``C + 1`` to
+``C + 48`` in ``C + 4`` to ``C + 51``, to bank 0. ``DONE`` reads 1 from
+``C + 52``. While an immediate capture is armed the event starts do not move
+the pointer.
+
+Frame words are written in the cycle they arrive, while the capture is marked,
+busy and not aborted. Buffer A takes the main or the jet lane and buffer B the
+PUPPI or the tau lane, which never arrive together. A lane's ``LANDED`` bit is
+set by its last word, with ``DROPPED`` from that word's ``written`` bit.
+
+An abort is a ``ctrl_i.stop`` while ``BUSY`` is 1. It clears ``ARMED`` and
+``live``, sets ``ABORTED`` and loads the end timer with the abort count. A
+stop in the cycle of ``mark_i`` wins, so an abort accessed in ``P + 67`` leaves
+the event unmarked.
+
+Playback
+^^^^^^^^
+
+Two phase counters run side by side. The timer's counter follows every
+``evt_start`` (phase 2 in that cycle). The playback counter runs on its own
+while a cadence is in flight, takes the timer's phase while none is and the
+timer is locked, and otherwise keeps its last grid. The decision for the
+cadence at ``Q`` is made in phase 45, ``Q - 3``, from ``ctrl_i`` of that
+cycle. A rise of ``play_enable`` while ``locked_i`` is 0 and nothing is in
+flight forces phase 45 in that cycle (``C + 1``), so the own grid has phase 0
+in ``C + 4``. The cadence's crossing number is ``PLAYBACK_BX`` for that start,
+the previous cadence's advanced by 6 when the previous cadence was played, and
+otherwise the latest started event's advanced by 6 (registered the cycle after
+its ``evt_start``).
+
+.. list-table:: Played cadence at ``Q``, phase ``p`` of link word ``p``
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - ``Q - 3``
+     - decision: enable, bank, rewrite and crossing number taken
+   * - ``Q + p - 2``
+     - ``play_read`` of word ``64b + p``, flags looked up from the flops
+   * - ``Q + p - 1``
+     - RAM data, rewrite of bits 11:0 when ``user`` is set, into the word flop
+   * - ``Q + p``
+     - link select 1, receivers take the word flop. ``SOURCE`` 1
+   * - ``Q + p + 1``
+     - ``discard_o`` for a port beat taken in ``Q + p``
+   * - ``Q``
+     - ``PLAYBACK_STATUS`` bank and crossing number, ``cnt_o.played`` pulse
+
+The link select is the read strobe delayed twice inside the link unit, and
+``SOURCE`` is the same delay in ``gpf_spy``, so the two agree in every cycle.
+Consecutive cadences read without a gap, because the next decision falls in
+the cycle of the last read. The source mux is the only path through the link
+unit without a register. Every other output comes from a flop.
+
+Access port
+^^^^^^^^^^^
+
+A read pulse in a1 is registered, so the link or frame RAM is read in a2. Link
+data reach the link unit's word flop in a4, frame data a half-word flop in a4,
+and ``read_o`` carries the half and the flags in a5. A write of a low half
+loads the held register. A write of a high half is registered and writes the
+link buffer in a2, with the flags of the access.
+
+Limits
+^^^^^^
+
+- ``PLAYBACK_STATUS.ON`` comes from a flop and follows ``ENABLE`` one cycle
+  late. The only cycle in which it differs is the one after the
+  ``PLAYBACK_CTRL`` write, and no APB access can fall in it.
+- An abort whose access cycle is the last cycle of ``BUSY`` reaches the unit
+  after the capture has ended and has no effect. ``DONE`` and ``CAPTURES``
+  then stand.
+- A write of ``ENABLE`` while it already reads 1 is not seen as a start. The
+  unlocked start needs a rise of ``ENABLE``.
+- With the lock lost after the locked start, the first cadence takes the
+  latest started event's crossing number advanced by 6 once, whatever the
+  number of grid steps since that event.
+
+Size
+^^^^
+
+``make pnr`` gives 2,603 cells for ``gpf_spy_link`` and 4,063 for
+``gpf_spy``, macros included (syn/README.rst).
+
+Capture taps
+~~~~~~~~~~~~
+
+The capture unit reads three kinds of taps from the existing units: the mark
+from the region store, the formed frame words from the four framers and the
+port beat from each link receiver. None of them adds a cycle to the units'
+own paths, and with the capture never armed every tap stays idle.
+
+Cycles below count from phase 0 ``P`` of the marked event, as port cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tap
+     - Sampled or formed
+     - Shown at the unit output
+   * - armed bit (region store)
+     - ``P + 2``, at ``evt_start``
+     - kept per parity
+   * - mark (region store)
+     - ``P + 67``, descriptor of slot 0
+     - ``mark_o`` and ``desc_o.capture`` in ``P + 68``
+   * - main and PUPPI frame
+     - ``P + 253`` to ``P + 300``
+     - ``spy_o`` in ``P + 254`` to ``P + 301``
+   * - jet frame
+     - ``P + 361`` to ``P + 380``
+     - ``spy_o`` in ``P + 362`` to ``P + 381``
+   * - tau frame
+     - ``P + 378`` to ``P + 387``
+     - ``spy_o`` in ``P + 379`` to ``P + 388``
+   * - link beat
+     - port cycle ``T``
+     - ``beat_o`` in ``T + 2``
+
+Mark
+^^^^
+
+We keep one armed bit per event parity beside the event context. It is loaded
+with ``capture_i.live`` at every ``evt_start``. The trigger is evaluated in
+the cycle that loads the descriptor, the fetch of track slot 0 (event cycle
+65). The event is marked when its armed bit is set, ``capture_i.live`` is
+still high and the mode's condition holds:
+
+- next event: always,
+- crossing: the event's expected crossing number equals ``capture_i.bx``,
+- error: a link flag as the descriptor takes it, read as a 20-bit vector in
+  the packing order of ``link_flags_t`` (bit ``5n + f``), has its bit set in
+  ``capture_i.mask``.
+
+The immediate mode never marks. The mark is registered in the same edge as
+the descriptor, so ``desc_o.capture`` and the one-cycle ``mark_o`` (with the
+event's parity and crossing number) both show from event cycle 66. The
+condition adds a 12-bit compare, a 20-bit AND-OR and a 4-way select in front
+of two flops. It has not been through synthesis yet.
+
+The descriptor's capture bit then travels with the descriptor through the
+arbiter, the weight unit and the packer, which copy the descriptor whole.
+The PUPPI framer copies it into its tap event at the decision, next to the
+commit token, and the jet chain, jet sums, tau seeds and tau chain pass the
+tap event on whole. None of these units needed a change.
+
+Frame tap
+^^^^^^^^^
+
+``gpf_frame_buffer`` shows each word as it forms on ``form_o``, without a
+register: the header at ``start_i`` with index 0, then one word per sequence
+cycle through the trailer with ``word_q`` as index. ``written`` is the frame's
+write decision, ``write_ok`` at the start and ``write_q`` after it, and the
+word is the buffer's write data, so a written frame gives exactly the words
+the output buffer takes. A dropped frame gives the words it would have
+written.
+
+Each framer registers ``form_o`` into ``spy_o`` when its frame belongs to a
+marked event, and drives zero otherwise:
+
+- ``gpf_framer`` keeps the descriptor's capture bit from the decision. The
+  next descriptor reaches ``desc_q`` in event cycle 267, while the frame is
+  still being formed, so the bit cannot be read from ``desc_q`` after the
+  header.
+- ``gpf_jet_framer`` reads ``frame_evt_i.tap.capture``, which the jet sums
+  hold from the strobe until the next one.
+- ``gpf_tau_framer`` reads its record ``evt_q.tap.capture``. A new record can
+  only arrive with the trailer, and it takes effect one edge later.
+
+Beat tap
+^^^^^^^^
+
+``gpf_link_rx`` shows its stage-B flops on ``beat_o``: ``taken`` is the
+stage-B valid bit (a transfer two cycles earlier), and ``user``, ``last`` and
+``data`` are the port's bits of that cycle, whether or not a beat was taken.
+There is no new logic, only the output.
+
+Checks
+^^^^^^
+
+- The region store asserts that a mark comes only for an event with its armed
+  bit set, at most once in 48 cycles, and together with the descriptor's
+  capture bit and crossing number.
+- Each framer asserts that a captured frame reaches ``spy_o`` whole, with
+  indices counting up from the header.
+- The frame buffer asserts that a formed word marked written is exactly a
+  buffer write.
+- The formal harnesses of the three framers check ``spy_o`` cycle by cycle
+  against their frame model, and the link receiver harness checks ``beat_o``
+  against the port two cycles earlier.
+
+Register block: link capture and playback
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The capture and playback registers sit in ``gpf_regs_spy``, which
+``gpf_regs`` instantiates beside ``gpf_regs_counters``. The layout of
+``gpf_regs`` therefore still covers them. ``gpf_regs`` keeps the APB response
+(``pready`` flop, ``pslverr_o``, ``prdata_o``), the address decode of the
+other pages and the byte merge. ``gpf_regs_spy`` decodes page 8 (0x800 to
+0x8FF) and returns to ``gpf_regs``:
+
+- ``hit_o`` and ``read_only_o``, which join the common mapped and read-only
+  terms,
+- ``refuse_o``, the capture and buffer access refusals, which join the error
+  term, so a refusal counts in ``APB_ERRORS`` and blocks the write like any
+  other error,
+- ``rdata_o``, selected by the read multiplexer for page 8,
+- ``hold_o`` and ``waiting_o`` for the ``pready`` flop.
+
+Registers
+^^^^^^^^^
+
+Every written value (``MODE``, ``CAPTURE_BX``, ``CAPTURE_MASK``, the
+``PLAYBACK_CTRL`` fields, ``PLAYBACK_BX``, ``SPY_ADDR`` and ``SPY_FLAGS``) is
+a flop that takes the merged word of ``gpf_regs`` at the edge that ends the
+access cycle ``C``. ``spy_ctrl_o`` is wired straight from these flops, so a
+write shows from ``C + 1``. ``ARM`` and ``ABORT`` read 0, so the merged word
+holds them only where byte 0 is strobed. The strobes ``arm`` and ``stop``
+are flops loaded from the accepted write and are high in ``C + 1`` only.
+``arm`` is suppressed when ``ABORT`` is written in the same word.
+
+``CAPTURE_STATUS`` and ``PLAYBACK_STATUS`` are packed combinationally from
+``spy_status_i`` in the access cycle. None of the page 8 registers is a
+shadow register, so ``COMMIT_BUSY`` does not refuse them.
+
+The register layouts are local packed structs of 32 bits, checked at
+elaboration by ``LayoutsFitWord``.
+
+SPY_DATA read pipeline
+^^^^^^^^^^^^^^^^^^^^^^
+
+``pready_o`` comes from a flop, so an accepted read must be known one cycle
+before its first access cycle. The request is taken in the same slot as the
+window read of the histograms: in the setup phase, or, for an access phase
+under way when reset is released, in the first cycle after reset. In that
+cycle the read is accepted unless ``SPY_ADDR`` selects a link buffer and
+``spy_status_i.play_on`` is 1. A request starts a five-stage shift register
+(``wait_q``) followed by ``last_q``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``pready_o``
+     - State
+     - Ports
+   * - setup
+     - 1 (no access)
+     - request decided
+     -
+   * - a0
+     - 0
+     - ``wait_q[0]``
+     -
+   * - a1
+     - 0
+     - ``wait_q[1]``
+     - ``spy_access_o.read`` with the address held in a0
+   * - a2
+     - 0
+     - ``wait_q[2]``
+     - gpf_spy reads the buffer
+   * - a3
+     - 0
+     - ``wait_q[3]``
+     -
+   * - a4
+     - 0
+     - ``wait_q[4]``
+     -
+   * - a5
+     - 1
+     - ``last_q``
+     - ``spy_read_i.valid``, ``prdata_o`` from ``spy_read_i.data``
+
+At the edge that ends a5 the address steps by one half and, for the low half
+of a link buffer word, ``SPY_FLAGS`` takes ``spy_read_i.flags``. An access
+phase under way at the release of reset has its request in the first cycle
+after reset, which is one cycle later, so it has six wait states, as the
+window read has three.
+
+A read that was not requested reaches its access cycle with ``pready_o``
+high and ``last_q`` low. ``refuse_o`` is raised for every ``SPY_DATA`` read
+in that state, so the request decision and ``pslverr_o`` always agree.
+
+Writes and address stepping
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A ``SPY_DATA`` write has no wait state. When it is accepted in cycle ``C``,
+``spy_access_o.write`` is high in ``C + 1`` with the buffer, word and half of
+``SPY_ADDR`` in ``C``, ``pwdata_i`` of ``C`` and ``SPY_FLAGS``. The
+``spy_access_o`` fields are registered each cycle, and only the read and
+write bits are pulses. ``{WORD, HALF}`` is an 8-bit counter that wraps from
+255 to 0. It steps at the end of every accepted ``SPY_DATA`` access and takes
+``SPY_ADDR`` writes otherwise.
+
+Refusals
+^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Refused when
+   * - ``SPY_DATA`` read
+     - no request was taken, which is a link buffer with ``play_on`` in the
+       request cycle
+   * - ``SPY_DATA`` write
+     - the buffer is 4 or 5, or ``play_on`` or ``armed`` is 1
+   * - ``SPY_ADDR`` write
+     - the merged ``BUFFER`` field is 6 or 7 (a write without byte 1 keeps the
+       buffer and is accepted)
+   * - ``CAPTURE_CTRL`` write
+     - ``ARM`` without ``ABORT`` while ``busy`` is 1
+
+A refused access has no wait state, raises ``pslverr_o`` and has no effect.
+
+Counters
+^^^^^^^^
+
+``gpf_regs_counters`` holds ``CAPTURES``, ``PLAY_CADENCES`` and
+``PLAY_DISCARDED[n]`` at words 0x22 to 0x27 of the event page, fed from
+``spy_cnt_i`` with 1-bit increments and the common clear.
+
+Timing
+^^^^^^
+
+Every new output is a flop. The page 8 read path adds one arm to the read
+multiplexer, which answers combinationally like the other pages. The refusal
+logic is a few gates on ``spy_status_i`` and the decoded address, in front of
+the existing error term.
+
+Open points
+^^^^^^^^^^^
+
+- The read refusal is decided on ``play_on`` in the request cycle (the setup
+  phase), not in the first access cycle. ``ON`` cannot rise between the two
+  cycles, because only a ``PLAYBACK_CTRL`` write raises it. It can fall there
+  when the tail of a played cadence ends in that cycle, and the read is then
+  refused although ``ON`` reads 0 in its access cycle. A flopped ``pready_o``
+  cannot accept it at that point.
+- ``spy_access_t`` has no byte strobes, so a ``SPY_DATA`` write passes all of
+  ``pwdata_i`` whatever ``pstrb_i`` holds, and a write with no strobe is still
+  an accepted access that steps the address.
+- A refused ``SPY_DATA`` read returns zero on ``prdata_o``.
+
 Sizes and timing
 ----------------
 
