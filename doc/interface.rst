@@ -1804,7 +1804,9 @@ so a write in cycle ``W`` applies to the cadences whose phase 0 is in cycle
   locks when some link has a header at word 0 and the crossing numbers
   advance, which needs ``REWRITE``.
 - Each later cadence takes the crossing number of the one before advanced by
-  6. While playback runs, its grid is kept, and the timer's event starts do
+  6. A cadence whose previous cadence was not played, other than the first
+  of an unlocked start, takes the latest started event's crossing number
+  advanced by 6. While playback runs, its grid is kept, and the timer's event starts do
   not move it.
 - With ``REWRITE`` set, every played beat whose ``tuser`` flag is set carries
   the cadence's crossing number in bits 11:0 of ``tdata``. Without it the

@@ -2208,9 +2208,12 @@ link buffer in a2, with the flags of the access.
 Limits
 ^^^^^^
 
-- ``PLAYBACK_STATUS.ON`` comes from a flop and follows ``ENABLE`` one cycle
-  late. The only cycle in which it differs is the one after the
-  ``PLAYBACK_CTRL`` write, and no APB access can fall in it.
+- ``status_o.play_on`` covers the cadences in flight only. The register
+  block forms ``PLAYBACK_STATUS.ON`` from it and its own ``ENABLE`` flop, so
+  ``ON`` follows a ``PLAYBACK_CTRL`` write in the next cycle, which can be
+  the setup cycle of a read.
+- An enable that rises in the cycle after the last played cycle belongs to
+  the playback that ended there, so it continues that playback's grid.
 - An abort whose access cycle is the last cycle of ``BUSY`` reaches the unit
   after the capture has ended and has no effect. ``DONE`` and ``CAPTURES``
   then stand.

@@ -193,6 +193,14 @@ module gpf_regs_spy
   assign buffer_written = pstrb_i[BufferByte] ? addr_data.buffer : buffer_q;
   assign link_buffer = buffer_q inside {[SpyBufLink0 : SpyBufLink3]};
 
+  // PLAYBACK ON
+  // gpf_spy gives only the cadences in flight, and ENABLE is taken from its
+  // own flop here, so ON follows a PLAYBACK_CTRL write in the next cycle,
+  // which can be the setup cycle of a read.
+  logic play_on;
+
+  assign play_on = play_enable_q | spy_status_i.play_on;
+
   // REFUSALS
   // A SPY_DATA read is refused when it reaches its access phase without the
   // wait, so its pslverr_o and the request decision cannot disagree.
@@ -200,7 +208,7 @@ module gpf_regs_spy
     refuse_o = 1'b0;
     if (data_select && !pwrite_i) refuse_o = !last_q;
     if (data_select && pwrite_i) begin
-      refuse_o = !link_buffer | spy_status_i.play_on | spy_status_i.armed;
+      refuse_o = !link_buffer | play_on | spy_status_i.armed;
     end
     if (addr_select && pwrite_i) begin
       refuse_o = !(buffer_written inside {[SpyBufLink0 : SpyBufFrameB]});
@@ -228,7 +236,7 @@ module gpf_regs_spy
           bx: spy_status_i.play_bx,
           bank: spy_status_i.play_bank,
           source: spy_status_i.play_source,
-          on: spy_status_i.play_on,
+          on: play_on,
           default: '0
       };
 
@@ -316,7 +324,7 @@ module gpf_regs_spy
   // phase or in the first cycle after reset, because pready_o comes from a
   // flop. A read that playback owns is left without a request and answers at
   // once with pslverr_o.
-  assign read_request = read_slot_i & data_select & !(link_buffer & spy_status_i.play_on);
+  assign read_request = read_slot_i & data_select & !(link_buffer & play_on);
   assign read_done = access_i & data_select & !pwrite_i & last_q;
   assign data_write = write_ok_i & data_select;
 

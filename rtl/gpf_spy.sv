@@ -300,11 +300,14 @@ module gpf_spy
   logic                status_bank_q;
   logic [     BxW-1:0] status_bx_q;
   logic                on_q;
+  logic                ran_q;  // a cadence was in flight in the previous cycle
   logic [         1:0] first_q;  // phase 0 of a played cadence ahead
   logic                played_q;
 
   assign running = play_read_q || play_stage_q || source_q;
-  assign own_start = ctrl_i.play_enable && !enable_q && !locked_i && !running;
+  // An enable that rises in the last played cycle belongs to that playback,
+  // so it continues on the playback's grid rather than starting a new one.
+  assign own_start = ctrl_i.play_enable && !enable_q && !locked_i && !running && !ran_q;
 
   // The timer's grid follows every event start, also those that fall while
   // playback runs on a grid of its own. A locked start after such a playback
@@ -348,6 +351,7 @@ module gpf_spy
       status_bank_q     <= 1'b0;
       status_bx_q       <= '0;
       on_q              <= 1'b0;
+      ran_q             <= 1'b0;
       first_q           <= '0;
       played_q          <= 1'b0;
     end else begin
@@ -371,9 +375,9 @@ module gpf_spy
       status_bank_q <= bank_stage_q;
       status_bx_q   <= play_bx_q;
 
-      // ON follows ENABLE one cycle late. That cycle follows the PLAYBACK_CTRL
-      // write, so it never holds an APB access that could read the difference.
-      on_q          <= ctrl_i.play_enable || play_read_d || play_read_q || play_stage_q;
+      // ON without ENABLE, which the register block adds from its own flop
+      on_q          <= play_read_d || play_read_q || play_stage_q;
+      ran_q         <= running;
       first_q       <= {first_q[0], play};
       played_q      <= first_q[1];
     end
