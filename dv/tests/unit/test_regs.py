@@ -706,6 +706,10 @@ class RegisterModel:
         waits = self.waits(s) if in_window(s.paddr) else 0
         return bool(waits) and s.psel and s.penable and self.access_cycles == waits - 2
 
+    def playback_on(self, s):
+        """PLAYBACK_STATUS.ON: the ENABLE flop, or a cadence that gpf_spy has in flight."""
+        return bool(self.spy[REG["PLAYBACK_CTRL"].offset] & 1 or s.spy_status["play_on"])
+
     def error(self, address, write, s):
         reg = self.lookup(address)
         if reg is None:
@@ -718,7 +722,7 @@ class RegisterModel:
         if reg.name == "SPY_DATA" and not write:
             return not self.spy_accept
         if reg.name == "SPY_DATA":
-            return self.spy_buffer >= SPY_LINK_BUFFERS or bool(status["play_on"] or status["armed"])
+            return self.spy_buffer >= SPY_LINK_BUFFERS or self.playback_on(s) or bool(status["armed"])
         if reg.name == "SPY_ADDR" and write:
             merged = (self.spy[reg.offset] & ~byte_mask(s.pstrb)) | (s.pwdata & byte_mask(s.pstrb))
             return (merged >> 8 & 7) >= SPY_BUFFERS
@@ -759,7 +763,7 @@ class RegisterModel:
         if reg.name == "CAPTURE_STATUS":
             return status_word(reg.name, CAPTURE_STATUS_SOURCE, s.spy_status)
         if reg.name == "PLAYBACK_STATUS":
-            return status_word(reg.name, PLAYBACK_STATUS_SOURCE, s.spy_status)
+            return status_word(reg.name, PLAYBACK_STATUS_SOURCE, {**s.spy_status, "play_on": int(self.playback_on(s))})
         if reg.name == "SPY_DATA":
             return s.spy_read["data"] if self.spy_accept else 0
         if reg.offset in self.spy:
@@ -809,6 +813,7 @@ class RegisterModel:
         ready = self.ready(s)
         arm = stop = 0
         pulse = None
+        on = self.playback_on(s)  # before this cycle's write of PLAYBACK_CTRL
 
         # A SPY_DATA read is decided where its request is taken: in the setup phase, or in the
         # first cycle after reset of an access phase under way. Its buffer read follows in the
@@ -855,7 +860,7 @@ class RegisterModel:
         self.spy_arm, self.spy_stop, self.spy_pulse = arm, stop, pulse
         if request:
             link = self.spy_buffer < SPY_LINK_BUFFERS
-            self.spy_accept = not (link and s.spy_status["play_on"])
+            self.spy_accept = not (link and on)
         if s.psel and s.penable and not ready:
             if self.access_cycles == 0:
                 self.access_late = not self.out_of_reset
@@ -2566,18 +2571,24 @@ async def spy_registers(dut):
 
 @cocotb.test()
 async def spy_status_reads(dut):
-    """CAPTURE_STATUS and PLAYBACK_STATUS show gpf_spy's status in the access cycle."""
-    bench = Bench(dut, 10_000)
+    """CAPTURE_STATUS and PLAYBACK_STATUS show gpf_spy's status in the access cycle, and ON is ENABLE
+    or a cadence in flight."""
+    bench = Bench(dut, 15_000)
     await bench.start()
     rng = bench.rng
+    enable = 0
     for _ in range(300):
+        if rng.random() < 0.3:
+            enable = rng.getrandbits(1)
+            await bench.write("PLAYBACK_CTRL", enable)
         await RisingEdge(dut.clk_i)
         f = {name: rng.getrandbits(width) for name, width in SPY_STATUS_LAYOUT}
         bench.set_spy_status(**f)
         capture = f["armed"] | f["marked"] << 1 | f["done"] << 2 | f["busy"] << 3 | f["aborted"] << 4
         capture |= f["late"] << 5 | f["bank"] << 6 | f["mode"] << 8 | f["landed"] << 12 | f["dropped"] << 16
         capture |= f["bx"] << 20
-        playback = f["play_on"] | f["play_source"] << 1 | f["play_bank"] << 2 | f["play_bx"] << 16
+        on = f["play_on"] | enable
+        playback = on | f["play_source"] << 1 | f["play_bank"] << 2 | f["play_bx"] << 16
         assert await bench.read("CAPTURE_STATUS") == capture
         assert await bench.read("PLAYBACK_STATUS") == playback
     await bench.finish(reads=600)
@@ -2706,8 +2717,31 @@ async def spy_refusals(dut):
     # With ON and ARMED low, link words take writes again
     await bench.write("SPY_DATA", 6)
     assert await bench.read("SPY_ADDR") == spy_address(2, 127, 1)
+
+    # ON follows an ENABLE write from the next cycle, which is the setup cycle of a read right behind it
+    playback_ctrl = REG["PLAYBACK_CTRL"].offset
+    await bench.write("SPY_ADDR", spy_address(1, 40))
+    trace = await trace_accesses(bench, [(playback_ctrl, True, 0x1, 0xF), (data, False, 0, 0), (data, True, 7, 0xF)])
+    assert [(t["index"], t["phase"]) for t in trace[:3]] == [(0, "setup"), (0, "access"), (1, "setup")]
+    for index in (1, 2):
+        access = access_cycles(trace, index)
+        assert [(t["pready"], t["pslverr"], t["prdata"]) for t in access] == [(1, 1, 0)], f"access {index} with ENABLE"
+    assert not pulses(trace, "read") and not pulses(trace, "write")
+    errors += 2
+    assert await bench.read("PLAYBACK_STATUS") & 1 == 1
+    assert await bench.read("SPY_ADDR") == spy_address(1, 40)
+
+    # A disable with no cadence in flight frees the read port for a read set up in the next cycle
+    trace = await trace_accesses(bench, [(playback_ctrl, True, 0x0, 0xF), (data, False, 0, 0)])
+    assert [(t["index"], t["phase"]) for t in trace[:3]] == [(0, "setup"), (0, "access"), (1, "setup")]
+    access = access_cycles(trace, 1)
+    assert [(t["pready"], t["pslverr"]) for t in access] == [(0, 0)] * 5 + [(1, 0)]
+    assert len(pulses(trace, "read")) == 1 and access[-1]["prdata"] == bench.spy_returned[-1][0]
+    assert await bench.read("PLAYBACK_STATUS") & 1 == 0
+    assert await bench.read("SPY_ADDR") == spy_address(1, 40, 1)
+
     assert await bench.read("APB_ERRORS") == errors
-    await bench.finish(spy_refused_reads=1, spy_refused_writes=5, errors=errors)
+    await bench.finish(spy_refused_reads=2, spy_refused_writes=6, errors=errors)
 
 
 @cocotb.test()
@@ -2795,7 +2829,7 @@ async def spy_traffic(dut):
     task = cocotb.start_soon(drive_increments(bench, 0.2, stop))
     spy_regs = [REG[name] for name in SPY_SETTINGS + ["CAPTURE_STATUS", "PLAYBACK_STATUS", "SPY_DATA"]]
 
-    for _ in range(6):
+    for _ in range(8):
         accesses = []
         for _ in range(rng.randrange(60, 120)):
             choice = rng.random()

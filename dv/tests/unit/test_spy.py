@@ -202,14 +202,15 @@ class Capture:
         self.trace_from = None
         self.marked = None
         self.mark_cycle = None
-        self.abort = None  # cycle of the stop strobe, C + 1
+        self.abort = None  # cycle of the first stop strobe, C + 1
+        self.last_abort = None  # cycle of the latest one, which starts the busy count
         self.frame_words = [0] * len(LANES)
         self.frame_written = [0] * len(LANES)
 
     def busy_end(self):
         """First cycle in which BUSY reads 0 again, where it is known."""
-        if self.abort is not None:
-            return self.abort - ACCESS_DELAY + ABORT_BUSY
+        if self.last_abort is not None:
+            return self.last_abort - ACCESS_DELAY + ABORT_BUSY
         if self.mode == MODE_IMMEDIATE:
             return self.arm - ACCESS_DELAY + IMMEDIATE_DONE
         if self.marked is not None:
@@ -255,13 +256,15 @@ class Model:
         self.capture = None
         self.fields = {name: 0 for name in CAPTURE_FIELDS}
         self.schedule = {}
-        self.pending_start = None  # (Q, bx) of a playback start
+        self.pending_start = None  # (Q, bx) of a playback start, bx None on the timer's grid
+        self.deferred = None  # last cadence of a playback whose new enable waits for its end
         self.playing = False
         self.enable_before = 0
         self.held = 0
         self.reads = {}  # sample cycle: (buffer, word, half)
         self.results = {}  # cycle of read_o.valid: (data, flags)
         self.status = None
+        self.before = None  # status of the cycle before
         self.live = {}
         self.busy_before = 0
         self.shown_from = cycle
@@ -284,6 +287,7 @@ class Model:
     def begin(self, cycle, ctrl):
         """Apply what takes effect in cycle, then the playback decision made in it."""
         self.cycle = cycle
+        self.before = self.status
         self.busy_before = self.status["busy"] if self.status else 0
         self.ctrl = ctrl
         for action in self.schedule.pop(cycle, []):
@@ -297,8 +301,15 @@ class Model:
     def compute_status(self, cycle):
         status = dict(self.fields)
         recent = self.cadences[-3:]
-        on = self.ctrl["play_enable"] or any(c.first - PLAY_SAMPLE <= cycle <= c.end for c in recent)
-        status["play_on"] = int(bool(on))
+        window = [c for c in recent if c.first - PLAY_SAMPLE <= cycle <= c.end]
+        status["play_on"] = int(bool(window))
+        status["on"] = int(bool(window or self.ctrl["play_enable"]))
+        if len(window) == 1 and window[0].first - PLAY_SAMPLE == cycle:
+            # ENABLE reads 1 in the sample of a cadence that opens playback, so ON does not
+            # depend on the unit's own bit there and it is left unchecked.
+            assert self.ctrl["play_enable"]
+            status["play_on"] = None
+            self.hit("play_on_opening")
         status["play_source"] = int(self.source(cycle))
         shown = [c for c in recent if self.shown_from <= c.first <= min(cycle, c.last)]
         status["play_bank"] = shown[-1].bank if shown else 0
@@ -326,33 +337,74 @@ class Model:
     # PLAYBACK
     def decide_playback(self, cycle):
         ctrl = self.ctrl
-        if not self.playing and self.pending_start is None and ctrl["play_enable"] and not self.enable_before:
-            assert not self.status or not self.status["play_on"] or not any(
-                c.end >= cycle for c in self.cadences[-1:]), f"stimulus: ENABLE in cycle {cycle} while ON"
-            if self.timer.is_locked(cycle):
+        rise = ctrl["play_enable"] and not self.enable_before
+        self.enable_before = ctrl["play_enable"]
+        if rise and not self.playing and self.pending_start is None and self.deferred is None:
+            last = self.cadences[-1] if self.cadences else None
+            if last is not None and not last.cut and cycle <= last.last + ACCESS_DELAY:
+                # Written after the sample that ended playback, while its last cadence plays
+                self.deferred = last
+                self.hit("play_enable_deferred")
+            elif self.timer.is_locked(cycle):
                 latest = self.timer.started(cycle)
                 steps = -(-(cycle + PLAY_SAMPLE - latest.phase0) // CADENCE)
-                self.pending_start = (latest.phase0 + CADENCE * steps, bx_advance(latest.bx, steps))
+                self.pending_start = (latest.phase0 + CADENCE * steps, None)
                 self.hit("play_start_locked")
             else:
                 self.pending_start = (cycle + PLAY_SAMPLE, ctrl["play_bx"])
                 self.hit("play_start_unlocked")
-        self.enable_before = ctrl["play_enable"]
 
-        if self.pending_start is not None and self.pending_start[0] - PLAY_SAMPLE == cycle:
+        if self.deferred is not None and cycle > self.deferred.last:
+            self.decide_deferred(cycle)
+        elif self.pending_start is not None and self.pending_start[0] - PLAY_SAMPLE == cycle:
             first, bx = self.pending_start
             self.pending_start = None
             if ctrl["play_enable"]:
-                self.start_cadence(first, bx)
+                self.start_cadence(first, self.timer_bx(first) if bx is None else bx)
             else:
                 self.hit("play_start_withdrawn")
         elif self.playing and self.cadences[-1].first + CADENCE - PLAY_SAMPLE == cycle:
             if ctrl["play_enable"]:
-                self.start_cadence(self.cadences[-1].first + CADENCE, bx_advance(self.cadences[-1].bx))
+                before = self.cadences[-1].bx
+                self.start_cadence(self.cadences[-1].first + CADENCE, None if before is None else bx_advance(before))
                 self.hit("play_continue")
             else:
                 self.playing = False
                 self.hit("play_stop")
+
+    def timer_bx(self, first):
+        """Crossing number of a cadence at first on the timer's grid."""
+        return bx_advance(self.timer.started(first).bx)
+
+    def latest_bx(self, first):
+        """Crossing number of a cadence at first after one that was not played, off the timer's grid."""
+        event = self.timer.started(first)
+        if event is None or event.phase0 < self.shown_from:
+            # No event has started since reset, so the number is left unchecked
+            self.hit("play_bx_no_event")
+            return None
+        self.hit("play_bx_latest_event")
+        return bx_advance(event.bx)
+
+    def decide_deferred(self, cycle):
+        """First sample after the last cadence: the timer's while locked, else the playback's own."""
+        first = cycle + PLAY_SAMPLE
+        if self.timer.is_locked(cycle):
+            if (first - self.timer.started(cycle).phase0) % CADENCE:
+                return
+            bx = self.timer_bx(first)
+            case = "play_deferred_locked"
+        else:
+            if (first - self.deferred.first) % CADENCE:
+                return
+            bx = self.latest_bx(first)
+            case = "play_deferred_unlocked"
+        self.deferred = None
+        if self.ctrl["play_enable"]:
+            self.start_cadence(first, bx)
+            self.hit(case)
+        else:
+            self.hit("play_start_withdrawn")
 
     def start_cadence(self, first, bx):
         ctrl = self.ctrl
@@ -363,7 +415,7 @@ class Model:
             self.hit("play_bank_switch")
         if ctrl["play_rewrite"]:
             self.hit("play_rewrite")
-        if bx < BX_PER_EVENT and before is not None and before.first + CADENCE == first:
+        if bx is not None and bx < BX_PER_EVENT and before is not None and before.first + CADENCE == first:
             self.hit("play_bx_wraps")
 
     def played_beat(self, link, cycle):
@@ -380,7 +432,7 @@ class Model:
             self.hit("played_word_recent")
             return None
         if cadence.rewrite and flags & USER:
-            data = (data & ~0xFFF) | cadence.bx
+            data = (data & ~0xFFF) | (cadence.bx or 0)
         return data, flags
 
     # CAPTURE
@@ -405,9 +457,10 @@ class Model:
             sampled = None
 
         if stim.ctrl["stop"]:
-            if self.busy_before:
-                assert self.status["busy"], f"stimulus: abort strobe in cycle {cycle} as BUSY falls"
+            if self.busy_before and self.status["busy"]:
                 self.abort(cycle)
+            elif self.busy_before:
+                self.hit("abort_last_busy")
             else:
                 self.hit("abort_idle")
         elif stim.ctrl["arm"]:
@@ -465,14 +518,22 @@ class Model:
 
     def abort(self, cycle):
         capture = self.capture
-        assert capture.abort is None, f"stimulus: second abort in cycle {cycle}, see the known issues"
-        capture.abort = cycle
-        # The specification does not say what LANDED and DROPPED read after an abort.
-        self.at(cycle + 1, self.set_fields(capture, armed=0, aborted=1, landed=None, dropped=None))
-        self.at(cycle - ACCESS_DELAY + ABORT_BUSY, self.set_fields(capture, busy=0))
-        self.hit("abort_marked" if capture.marked is not None else "abort_unmarked")
+        if capture.abort is None:
+            capture.abort = cycle
+            self.hit("abort_marked" if capture.marked is not None else "abort_unmarked")
+        else:
+            self.hit("abort_again")
+        capture.last_abort = cycle
+        self.at(cycle + 1, self.set_fields(capture, armed=0, aborted=1))
+        self.at(cycle - ACCESS_DELAY + ABORT_BUSY, self.end_abort(capture, cycle))
         if capture.mode == MODE_IMMEDIATE:
             self.hit("abort_immediate")
+
+    def end_abort(self, capture, cycle):
+        def apply():
+            if self.capture is capture and capture.last_abort == cycle:
+                self.fields["busy"] = 0
+        return apply
 
     def mark(self, cycle, event):
         capture = self.capture
@@ -499,14 +560,15 @@ class Model:
                    for parity in self.kept_parities.get(cycle, ()))
 
     def land(self, capture, lane, words):
+        # A lane whose trailer was written by the abort strobe lands as usual.
         def apply():
-            if self.capture is capture and capture.abort is None:
+            if self.capture is capture:
                 landed = capture.frame_words[lane] == words
                 bit = 1 << lane
                 self.fields["landed"] = (self.fields["landed"] & ~bit) | (bit if landed else 0)
                 dropped = landed and not capture.frame_written[lane]
                 self.fields["dropped"] = (self.fields["dropped"] & ~bit) | (bit if dropped else 0)
-                self.hit("frame_dropped" if dropped else "frame_landed")
+                self.hit("frame_missing" if not landed else "frame_dropped" if dropped else "frame_landed")
         return apply
 
     def trace(self, cycle, history):
@@ -570,9 +632,10 @@ class Until:
 
 
 class WaitFor:
-    def __init__(self, condition, limit=5000):
+    def __init__(self, condition, limit=5000, what="condition"):
         self.condition = condition
         self.limit = limit
+        self.what = what
 
 
 class Write:
@@ -619,6 +682,7 @@ class Bench:
         self.cycle = 0
         self.bus_free = 0
         self.ctrl = dict(CTRL_RESET)
+        self.written = dict(CTRL_RESET)  # control fields as last written, ahead of ctrl by a cycle
         self.next_effects = {}  # cycle: (kind, item) of the APB accesses of the cycle before
         self.history = {}  # port cycle: per link (data, flags) that the receivers take
         self.frame_plan = {}
@@ -633,7 +697,6 @@ class Bench:
         self.rx_checked = 0
         self.refused = 0
         self.previous = {}
-        self.unread_on = None
 
         for name, layout_of in (("ctrl_i", CTRL), ("access_i", ACCESS), ("status_o", STATUS),
                                 ("read_o", READ), ("cnt_o", CNT), ("trigger_o", TRIGGER),
@@ -680,7 +743,7 @@ class Bench:
             return cycle >= op.cycle
         if isinstance(op, WaitFor):
             op.deadline = getattr(op, "deadline", cycle + op.limit)
-            assert cycle < op.deadline, f"script: condition not met by cycle {cycle}"
+            assert cycle < op.deadline, f"script: {op.what} not met by cycle {cycle}"
             return op.condition(self)
         if isinstance(op, Reset):
             if cycle < self.bus_free:
@@ -704,21 +767,24 @@ class Bench:
                     self.refused += 1
                     self.model.hit("arm_refused")
                     return True
-                effects.append(("ctrl", {"mode": op.fields.get("mode", self.ctrl["mode"])}))
+                effects.append(("ctrl", {"mode": op.fields.get("mode", self.written["mode"])}))
+                self.written["mode"] = effects[-1][1]["mode"]
                 if abort:
                     effects.append(("strobe", "stop"))
                 elif arm:
                     effects.append(("strobe", "arm"))
             else:
                 effects.append(("ctrl", dict(op.fields)))
-                if op.register == "PLAYBACK_CTRL":
-                    self.unread_on = cycle + ACCESS_DELAY
+                self.written.update(op.fields)
             return True
         link = op.buffer < LINKS
         if isinstance(op, SpyRead):
-            refused = link and status["play_on"]
+            setup = self.model.before
+            refused = link and setup is not None and setup["on"]
+            if refused and not setup["play_on"]:
+                self.model.hit("read_refused_by_enable")
         else:
-            refused = not link or status["play_on"] or status["armed"]
+            refused = not link or status["on"] or status["armed"]
         assert op.refused is None or bool(refused) == op.refused, (
             f"script: access in cycle {cycle} {'refused' if refused else 'accepted'}, expected otherwise")
         if refused:
@@ -813,11 +879,11 @@ class Bench:
     def check(self, cycle, rx_expected):
         dut, model = self.dut, self.model
         status = STATUS.unpack(value(dut.status_o))
+        # PLAYBACK_STATUS.ON as the register block forms it
+        status["on"] = status["play_on"] | CTRL.unpack(value(dut.ctrl_i))["play_enable"]
         want = model.status
         for name, expected in want.items():
-            # No access phase can follow a write in the next cycle, so ON is never read
-            # there and is not compared in the cycle after a PLAYBACK_CTRL write.
-            if expected is None or name == "play_on" and cycle == self.unread_on:
+            if expected is None:
                 continue
             assert status[name] == expected, (
                 f"cycle {cycle}: status {name} {status[name]:#x}, expected {expected:#x} "
@@ -968,7 +1034,7 @@ class Bench:
                 rx_expected.append(None)
                 continue
             play_data, play_flags = beat
-            open_bits = bool(cadence.rewrite and play_flags & USER and not play_flags & TAKEN)
+            open_bits = bool(cadence.rewrite and play_flags & USER and (not play_flags & TAKEN or cadence.bx is None))
             taken.append((play_data, (play_flags & TAKEN) * ready | play_flags & (USER | LAST)))
             rx_expected.append((play_data, play_flags, open_bits))
         self.history[cycle] = taken
@@ -1004,6 +1070,7 @@ class Bench:
         self.previous.clear()
         self.drive_idle()
         self.ctrl = dict(CTRL_RESET)
+        self.written = dict(CTRL_RESET)
         self.next_effects.clear()
         self.frame_plan.clear()
         self.late_plan.clear()
@@ -1113,7 +1180,12 @@ def frame_spans():
 
 
 def wait_status(limit=5000, **fields):
-    return WaitFor(lambda bench: all(bench.model.status[k] == v for k, v in fields.items()), limit)
+    """Wait until the fields have read the values for two cycles, so the next setup cycle sees them too."""
+    def met(bench):
+        before = bench.model.before
+        return all(bench.model.status[k] == v and before is not None and before[k] == v for k, v in fields.items())
+
+    return WaitFor(met, limit, "status " + ", ".join(f"{k} {v}" for k, v in fields.items()))
 
 
 def sweep_links(bench, count=None, banks=(0, 1)):
@@ -1361,7 +1433,7 @@ async def playback_runs(dut):
         yield Until(start + 4 * CADENCE + 20)
         yield from playback(1, bank=1, rewrite=1)
         yield from playback(0, at=start + 6 * CADENCE - PLAY_LEAD)
-        yield wait_status(play_on=0)
+        yield wait_status(on=0)
         yield from sweep_links(bench, count=20)
 
         # Crossing number wrap
@@ -1369,13 +1441,13 @@ async def playback_runs(dut):
         yield from playback(1, rewrite=1)
         second = bench.cycle + PLAY_LEAD
         yield from playback(0, at=second + 2 * CADENCE - PLAY_LEAD - 1)
-        yield wait_status(play_on=0)
+        yield wait_status(on=0)
 
         # Disable one cycle late
         yield from playback(1, bank=1)
         third = bench.cycle + PLAY_LEAD
         yield from playback(0, at=third + CADENCE - PLAY_SAMPLE)
-        yield wait_status(play_on=0)
+        yield wait_status(on=0)
 
         # Locked starts
         timer.add_run(bench.cycle + 100, 1500, 60)
@@ -1384,7 +1456,7 @@ async def playback_runs(dut):
             event = timer.next_event(bench.cycle + 20)
             yield from playback(1, bank=offset % 2, rewrite=offset % 2, at=event.phase0 - offset)
             yield from playback(0, at=event.phase0 + 3 * CADENCE - PLAY_LEAD)
-            yield wait_status(play_on=0)
+            yield wait_status(on=0)
             yield from sweep_links(bench, count=8)
 
         # Start withdrawn
@@ -1431,7 +1503,7 @@ async def playback_and_capture(dut):
         timer.add_run(first + 22 * CADENCE + 13, 77, 40)
         yield Until(first + 26 * CADENCE)
         yield from playback(0)
-        yield wait_status(play_on=0)
+        yield wait_status(on=0)
         yield from sweep_links(bench, count=150)
 
         # Capture across the playback end
@@ -1441,7 +1513,7 @@ async def playback_and_capture(dut):
         yield Wait(30)
         yield from playback(0)
         yield wait_status(done=1)
-        yield wait_status(play_on=0)
+        yield wait_status(on=0)
         yield from sweep_links(bench)
 
         # Immediate across a playback start
@@ -1450,7 +1522,7 @@ async def playback_and_capture(dut):
         yield from playback(1, bank=1, at=bench.cycle + 16)
         yield Wait(CADENCE * 2)
         yield from playback(0)
-        yield wait_status(play_on=0)
+        yield wait_status(on=0)
         yield from sweep_links(bench, banks=(0,))
 
     await bench.run(script())
@@ -1542,7 +1614,7 @@ async def reset_midway(dut):
         yield from playback(1, bank=1)
         yield Wait(CADENCE * 2)
         yield from playback(0)
-        yield wait_status(play_on=0)
+        yield wait_status(on=0)
 
         # Reset in an immediate capture
         yield from arm(MODE_IMMEDIATE)
@@ -1580,16 +1652,52 @@ async def locked_start_after_playback(dut):
             first = bench.cycle + PLAY_LEAD
             timer.add_run(first + 2 * CADENCE + 29, rng.randrange(BX_PER_ORBIT), 8)
             yield from playback(0, at=first + 4 * CADENCE - PLAY_LEAD)
-            yield wait_status(play_on=0)
+            yield wait_status(on=0)
 
             # Enable before the next phase 0
             event = timer.next_event(bench.cycle + lead)
             yield from playback(1, bank=0, at=event.phase0 - lead)
             yield from playback(0, at=event.phase0 + CADENCE - PLAY_LEAD)
-            yield wait_status(play_on=0)
+            yield wait_status(on=0)
 
     await bench.run(script())
     require(bench, "play_start_locked", "play_start_unlocked")
+
+
+@cocotb.test()
+async def enable_after_last_sample(dut):
+    """An enable in each of the three cycles after the sample that ends playback: hunting with no event
+    since reset, hunting after a lock was lost, and locked."""
+    bench = await bench_for(dut, 53)
+    rng, timer, model = bench.rng, bench.timer, bench.model
+
+    def script():
+        yield Until(20)
+        for link in range(LINKS):
+            yield from write_words(rng, link, link_words(0))
+
+        for state in ("fresh", "hunting", "locked"):
+            if state == "hunting":
+                run = timer.add_run(bench.cycle + 50, rng.randrange(BX_PER_ORBIT), 3)
+                yield Until(run[-1].phase0 + 2 * CADENCE)
+            if state == "locked":
+                timer.add_run(bench.cycle + 50, rng.randrange(BX_PER_ORBIT), 40)
+                yield WaitFor(lambda b: b.timer.is_locked(b.cycle), what="lock")
+            for offset in range(PLAY_SAMPLE):
+                # One cadence, then the enable while it plays
+                yield from playback(1, bank=0, rewrite=1)
+                yield WaitFor(lambda b: b.model.playing, 2 * CADENCE, "first cadence")
+                yield from playback(0)
+                yield WaitFor(lambda b: not b.model.playing, 2 * CADENCE, "playback end")
+                sample = model.cadences[-1].first + CADENCE - PLAY_SAMPLE
+                yield from playback(1, bank=0, rewrite=1, at=sample + offset)
+                yield Wait(4 * CADENCE)
+                yield from playback(0)
+                yield wait_status(on=0)
+
+    await bench.run(script())
+    require(bench, "play_enable_deferred", "play_deferred_locked", "play_deferred_unlocked", "play_bx_no_event",
+            "play_bx_latest_event")
 
 
 @cocotb.test()
@@ -1599,12 +1707,22 @@ async def random_mix(dut):
     rng, timer, model = bench.rng, bench.timer, bench.model
     bench.tready_low = 0.02
 
-    def abort_allowed(b):
-        # An abort in the last cycle of BUSY and a second abort are avoided, see the known issues.
+    def last_busy(b):
+        """Access cycle of the last cycle in which BUSY reads 1, where it is known and ahead."""
         capture = b.model.capture
-        busy = b.model.status["busy"]
-        return b.cycle >= b.bus_free and (
-            not busy or capture.abort is None and capture.busy_end() != b.cycle + ACCESS_DELAY)
+        if not b.model.status["busy"] or capture is None or capture.busy_end() is None:
+            return None
+        cycle = capture.busy_end() - 1
+        return cycle if cycle >= max(b.cycle, b.bus_free) else None
+
+    def enable_late(b):
+        """Enable in one of the cycles after the sample that ends playback, while its last cadence plays."""
+        yield from playback(0)
+        yield WaitFor(lambda b: not b.model.playing, CADENCE + 10, "playback end")
+        sample = b.model.cadences[-1].first + CADENCE - PLAY_SAMPLE
+        cycles = [c for c in range(sample, sample + PLAY_SAMPLE) if c >= max(b.cycle, b.bus_free)]
+        if b.model.pending_start is None and b.model.deferred is None and cycles:
+            yield from playback(1, bank=rng.getrandbits(1), rewrite=rng.getrandbits(1), at=rng.choice(cycles))
 
     def script():
         for _ in range(700):
@@ -1624,16 +1742,20 @@ async def random_mix(dut):
                 mask = rng.choice([0xFFFFF, 0x1F << 5 * rng.randrange(LINKS), 1 << rng.randrange(20)])
                 yield from arm(mode, bx=bx, mask=mask)
             elif choice < 0.17:
-                yield WaitFor(abort_allowed)
-                yield from abort(at=bench.cycle, arm_too=rng.random() < 0.3)
+                end = last_busy(bench)
+                yield from abort(at=end if end is not None and rng.random() < 0.3 else None,
+                                 arm_too=rng.random() < 0.3)
             elif choice < 0.27:
-                if status["play_on"] and not model.ctrl["play_enable"]:
-                    yield wait_status(play_on=0)
-                if not model.ctrl["play_enable"]:
+                enabled = bench.written["play_enable"]
+                if status["on"] and not enabled and rng.random() < 0.5:
+                    yield wait_status(on=0)
+                if not enabled:
                     yield Write("PLAYBACK_BX", {"play_bx": rng.randrange(BX_PER_ORBIT)})
                     yield from playback(1, bank=rng.getrandbits(1), rewrite=rng.getrandbits(1))
-                elif rng.random() < 0.5:
+                elif rng.random() < 0.4:
                     yield from playback(1, bank=rng.getrandbits(1), rewrite=rng.getrandbits(1))
+                elif rng.random() < 0.5 and model.playing:
+                    yield from enable_late(bench)
                 else:
                     yield from playback(0)
             elif choice < 0.55:
@@ -1687,7 +1809,7 @@ def test_spy_abort():
 
 
 def test_spy_playback():
-    run_spy(["playback_runs", "playback_and_capture"])
+    run_spy(["playback_runs", "playback_and_capture", "enable_after_last_sample"])
 
 
 def test_spy_access():
