@@ -628,7 +628,7 @@ found are C1 to C5. The test names are those of the top-level cases
      - Covered by
    * - C1
      - Next-event mode is armed during cadence k-1 and takes effect at phase
-       0 of event k. The first swap after that is event k-1's, at phase 12
+       0 of event k. The first swap after that is event k-1's, at phase 19
        of event k. It finds the unit armed and marks k-1, whose bank was never
        traced under this arm, so the status pairs a stale trace with k-1's
        frames.

@@ -16,6 +16,7 @@ MARK_OFFSET = 69  # MARKED, BANK and the crossing number read from P + 69
 END_OFFSET = 389  # DONE from P + 389
 ABORT_BUSY = 323  # BUSY reads 0 from C + 323 after an abort in C
 IMMEDIATE_DONE = 52
+TRACE_DELAY = 3  # the port beat of cycle T is written in T + 3
 TRACED_PHASES = 66
 PLAY_LEAD = 4  # PLAYBACK_CTRL written in W applies to cadences from W + 4
 MIN_KNOWN_WORDS = 60
@@ -314,7 +315,15 @@ async def capture_crossing_never_comes(dut):
     readback = await env.read_capture()
     await env.wait_not_busy()
     await env.finish(min_frames=10)
-    expect_known(env)
+
+    # Without a mark the trace runs on to the abort and no frame lands, so the two banks keep only the last 96
+    # port cycles. events[0] is the lock candidate, which makes the event at phase0s[i] number i - 1.
+    last = abort + 1 - TRACE_DELAY
+    problems = trace_problems(env, readback, {"bank": (10 - 1) % 2}, phase0s[10], last - phase0s[10] + 1)
+    assert not problems, f"{len(problems)} word(s) differ from the ports, first: {problems[0]}"
+    kept = transfers_in(env, last - 2 * BANK_WORDS + 1, last)
+    assert kept >= 2 * len(st.LINKS), f"only {kept} beats in the port cycles the banks keep"
+    expect_known(env, minimum=kept)
     assert len(readback[0]) == 2 * (BANK_WORDS + 2)
 
 
@@ -577,6 +586,26 @@ def played_slot_words(env, after=0, lane=checks.OUT):
     return {tuple(words[1:-1]) for cycle, words in env.frames(lane) if cycle > after}
 
 
+def played_frames(env, phase0s, lane=checks.OUT):
+    """Frame of the event started at each played phase 0, found at its header cycle with the lane ready, or None."""
+    by_header = dict(env.frames(lane))
+    return [by_header.get(phase0 + lane.latency) for phase0 in phase0s]
+
+
+def replay_problems(env, phase0s, lane, captured, first_bx=None):
+    """Frames of the events at played phase 0s against the captured candidate words, and their crossing numbers
+    when the cadences carry them."""
+    problems = []
+    for index, (phase0, words) in enumerate(zip(phase0s, played_frames(env, phase0s, lane))):
+        if words is None:
+            problems.append(f"no {lane.label} of the cadence at {phase0}")
+        elif tuple(words[1:-1]) != captured:
+            problems.append(f"the {lane.label} of the cadence at {phase0} carries other candidates")
+        elif first_bx is not None and words[0] & 0xFFF != st.bx_advance(first_bx, index):
+            problems.append(f"the {lane.label} of the cadence at {phase0} has crossing {words[0] & 0xFFF}")
+    return problems
+
+
 @cocotb.test()
 async def capture_then_replay(dut):
     """A contract-keeping event captured from the links and replayed from its bank, unlocked with REWRITE: every
@@ -593,19 +622,21 @@ async def capture_then_replay(dut):
     marked(status, events[4].bx)
     await env.wait_cycle(env.last_planned() + QUIET)
 
-    await env.write(REG["PLAYBACK_BX"], 2000)
+    played_bx = 2000
+    await env.write(REG["PLAYBACK_BX"], played_bx)
     start = env.cycle + 6
     await enable_at(env, start, playback_ctrl(bank=status["bank"], rewrite=True))
     await env.access_at(start + PLAY_LEAD + 12 * st.PERIOD - 20, True, REG["PLAYBACK_CTRL"], 0)
     await env.finish(min_frames=10)
 
-    captured_main = tuple(readback[FRAME_A][word][0] for word in range(1, checks.FRAME_WORDS - 1))
-    captured_pup = tuple(readback[FRAME_B][word][0] for word in range(1, checks.FRAME_WORDS - 1))
-    replayed = [words for cycle, words in env.frames(checks.OUT) if cycle > start]
-    assert len(replayed) >= 10, f"{len(replayed)} replayed frames"
-    assert {tuple(words[1:-1]) for words in replayed} == {captured_main}, "a replayed main frame differs"
-    replayed_pup = [words for cycle, words in env.frames(checks.PUP) if cycle > start]
-    assert {tuple(words[1:-1]) for words in replayed_pup} == {captured_pup}, "a replayed PUPPI frame differs"
+    # The first played header is only the lock candidate, and the events that start on misses after the last
+    # cadence replay nothing, so exactly the events at cadences 1 to 11 repeat the capture.
+    cadences = [start + PLAY_LEAD + st.PERIOD * index for index in range(12)]
+    assert played_frames(env, cadences[:1]) == [None], "the lock candidate cadence started an event"
+    for buffer, lane in ((FRAME_A, checks.OUT), (FRAME_B, checks.PUP)):
+        captured = tuple(readback[buffer][word][0] for word in range(1, checks.FRAME_WORDS - 1))
+        problems = replay_problems(env, cadences[1:], lane, captured, st.bx_advance(played_bx))
+        assert not problems, f"{len(problems)} replayed {lane.label}s differ, first: {problems[0]}"
     expect_known(env)
 
 
@@ -624,12 +655,15 @@ async def playback_run(dut, name, rewrite):
         enable = env.cycle + 6
         await enable_at(env, enable, playback_ctrl(bank=1, rewrite=True))
         first = enable + PLAY_LEAD
+        # The timer hunts, so the first played header is only the lock candidate
+        started = 1
     else:
         lead = light_events(rng, 8)
         phase0s = plan_burst(env, lead)
         enable = phase0s[5] + 20
         await enable_at(env, enable, playback_ctrl(bank=1))
         first = phase0s[6]
+        started = 0
         # Link beats go on for two played cadences and are discarded
         env.plan(st.schedule(light_events(rng, 2, st.bx_advance(lead[-1].bx)), phase0s[-1] + st.PERIOD),
                  exact=True)
@@ -650,8 +684,14 @@ async def playback_run(dut, name, rewrite):
             if readback[link][BANK_STRIDE + word] != banks[link][word]]
     assert not kept, f"{len(kept)} loaded words changed by a trace of played cycles, first word {kept[0]}"
     assert status["marked"] and status["landed"] == 0xF, f"capture of a played event: {status}"
-    slots = {tuple(words[1:-1]) for cycle, words in env.frames(checks.OUT)
-             if first < cycle <= stop + PLAY_LEAD + checks.LATENCY}
+    # Frames of link events started before the first played phase 0 leave during playback and are no replays
+    cadence_phase0s = [first + st.PERIOD * index for index in range(started, cadences)]
+    frames = played_frames(env, cadence_phase0s)
+    missing = [phase0 for phase0, words in zip(cadence_phase0s, frames) if words is None]
+    assert not missing, f"{len(missing)} played cadences without a frame, first at {missing[0]}"
+    if started:
+        assert played_frames(env, [first]) == [None], "the lock candidate cadence started an event"
+    slots = {tuple(words[1:-1]) for words in frames}
     assert len(slots) == 1, f"played frames carry {len(slots)} different candidate lists"
     expect_known(env)
 

@@ -8,8 +8,9 @@ lane carries the region's PUPPI candidates, and both lanes have a fixed latency
 of 256 cycles. A third lane carries the seeded-cone jets with HT and missing HT
 at 364 cycles, and a fourth the hadronic taus at 381. Neighbouring instances
 pass each other the objects of their phi halo, each event is counted in eight
-occupancy histograms, and an APB4 port holds the registers, counters and
-histogram window.
+occupancy histograms, software can capture one event with its four frames or
+play loaded port cycles in place of the links, and an APB4 port holds the
+registers, counters, histogram window and capture buffers.
 
 ```
  halo_minus ► halo_rx ─┐ (window, locate)
@@ -31,6 +32,10 @@ histogram window.
                                                      ▼              ▼
                                       tau lane ◄─ tau_framer ◄─ tau_chain (8 tau elements, pass 2)
                                                (isolation, 2-frame buffer)
+
+ link ports ─► spy_link x4 ─► link_rx x4       spy_link: source mux (no added cycle), link buffer of two 48-word banks
+                  ▲ trace, playback            spy: arm and trigger, abort, playback grid, frame buffers A and B, APB access
+                  └── spy ◄── mark at the swap (region store), formed frame words (main, PUPPI, jet and tau framers)
 ```
 
 ## Features
@@ -47,7 +52,8 @@ histogram window.
 - Jet lane of 16 seed elements, with HT and MHT from a table and a CORDIC.
 - Tau lane of 8 seed and 8 tau elements with a replay store and isolation.
 - Occupancy histograms of eight per-event quantities in 32 bins of settable width, with a live bank counting while a frozen one is read over APB.
-- APB4 registers with shadow copies, a commit token that switches every stage on one event, and 69 saturating counters.
+- Link capture of one chosen event (immediate, next event, crossing match or error) with its four frames, and playback of loaded port cycles in place of the links, bit for bit unchanged when unused.
+- APB4 registers with shadow copies, a commit token that switches every stage on one event, and 75 saturating counters.
 
 ## Measured results
 
@@ -126,11 +132,11 @@ make lint coverage elab mutants formal
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation and the synthesis build, then fails on any RTL or testbench SystemVerilog file that `verible-verilog-format` would change |
-| `make coverage` | Unit, top-level and model tests (cocotb on Verilator, pytest), assertions on |
+| `make test` | Unit, top-level and model tests (cocotb on Verilator, pytest), assertions on |
 | `make coverage` | The same tests once on coverage models, then line, branch and cover-point coverage per unit, failing under target |
 | `make elab` | Yosys reads the whole design and fails on any latch, loop, undriven or multiply driven net |
 | `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs its test, or proves it equivalent with eqy |
-| `make formal` | SymbiYosys proofs of the sorter, the framer at both tag pairs, the track claim, the register commit, the link receiver, the two-ended store slots, the jet chain, the jet framer, the tau chains, the tau framer and the histogram banks |
+| `make formal` | SymbiYosys proofs of the sorter, the framer at both tag pairs, the track claim, the register commit, the link receiver, the two-ended store slots, the jet chain, the jet framer, the tau chains, the tau framer, the histogram banks and the capture and playback units |
 | `make synth` | OpenROAD flow synthesis on ASAP7 at 320 MHz, cells per unit and slack at both corners (outside CI) |
 | `make pnr BLOCK=<unit>` | Places and routes one unit in `build/` to detailed route, times it with extracted parasitics at both corners and prints its figures, failing on any violation (outside CI) |
 | `make gls` | Stream test on the four lanes and reset check on the synthesized netlist of `make synth` in Icarus (outside CI) |
