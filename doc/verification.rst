@@ -791,6 +791,127 @@ case written for each.
      - Reset is asserted while an update is in flight
      - ``hist_reset_mid_update``
 
+Capture and playback tests
+--------------------------
+
+The cases of ``test_top_spy.py`` drive the links, the APB port and the lane
+readies, and the model takes the capture and playback accesses as
+transactions stamped with their port cycle. Every read of every test is
+compared with the model in the cycle of the read, the buffer words included,
+and every frame of every lane is compared bit for bit as in the other top
+tests. Every case that captures polls ``CAPTURE_STATUS`` until ``DONE`` (or
+the case's end state) and reads the six buffers back over APB: both banks of
+every link, with each word's flags from ``SPY_FLAGS`` after its low half, and
+the words of the four frames. Words that the model reports as unknown (never
+written since power-up, or the data of a cycle without a transfer) are
+skipped, and each case asserts a floor on the number of known words it
+compared. Beside the model, each capture case checks the captured link words
+against the beats the testbench put on the ports and the captured frames
+against the frames seen on the lanes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it exercises
+   * - ``capture_next_event``
+     - Next-event mode armed in the cadence before an event: that event, the
+       66 phases traced and its four frames
+   * - ``capture_crossing_match``
+     - Crossing-match mode armed three events early marks only the event
+       whose crossing number is ``CAPTURE_BX``
+   * - ``capture_error_truncated``
+     - Error mode on the truncated bit of the hadronic link marks the event
+       truncated there, not an earlier one truncated on another link
+   * - ``capture_error_bx_mismatch``
+     - Error mode with every flag bit set marks the first armed event whose
+       track header carries the wrong crossing number
+   * - ``capture_crossing_never_comes``
+     - A crossing that never comes keeps the capture armed and tracing, and
+       an abort in cycle ``C`` then stops it. The two banks hold exactly the
+       port cycles ``C - 97`` to ``C - 2``, and no frame lands
+   * - ``capture_immediate``
+     - Immediate mode while locked writes port cycles ``C + 1`` to ``C + 48``
+       to bank 0 and no frame
+   * - ``capture_immediate_hunting``
+     - Immediate mode while the timer hunts on links that carry beats but
+       never a header (review C5)
+   * - ``arm_every_cycle``
+     - An arm in each of the 48 cycles of a cadence, counted from its phase
+       0. An arm at phase 0 marks that event and every later one the next
+       event. Each capture runs to its end (review C1)
+   * - ``arm_before_flagged_event``
+     - Error mode armed just after the phase 0 of a truncated event. Its swap
+       falls at phase 19 of the first armed event and must not mark it, so
+       the next truncated event is marked (review C1)
+   * - ``lock_lost_after_mark``
+     - The links go quiet after the marked event, the lock drops before its
+       frames, and the capture still lands all four frames and ends at
+       ``P + 389`` (review C2)
+   * - ``link_write_refused_while_armed``
+     - Link buffer writes while the capture is armed are refused and keep
+       the held low half and the address (review C3)
+   * - ``late_beats_both_banks``
+     - An overlong track event whose beats run to phase 58 while the next
+       event has no track header. Both banks hold it and ``LATE`` reads 1
+       (review C4)
+   * - ``captured_frames_dropped``
+     - The main and PUPPI lanes stalled so that the marked event's frames are
+       dropped. They still land, with their ``DROPPED`` bits
+   * - ``abort_and_rearm``
+     - Aborts before and after the mark, arms refused until ``C + 323``,
+       ``ARM`` with ``ABORT``, ``ABORT`` while idle and an arm while a
+       capture runs (review C2)
+   * - ``capture_then_replay``
+     - A contract-keeping event captured from the links and replayed from its
+       bank, unlocked with ``REWRITE``. The first played cadence only makes
+       the lock candidate and gives no frame. Each later one gives a main and
+       a PUPPI frame at ``Q + 256`` with the captured candidate words and the
+       crossing number advanced by 6 per cadence (review C4)
+   * - ``playback_100_rewrite``
+     - Playback started while unlocked with ``REWRITE``, the timer locking on
+       it, for 100 events
+   * - ``playback_100_locked``
+     - Playback started while locked without ``REWRITE`` for 100 events, each
+       with a crossing mismatch
+   * - ``playback_and_back_locked``
+     - Links to playback and back while locked. The grid is kept and the lock
+       is never lost
+   * - ``playback_ctrl_every_cycle``
+     - A bank select written in each cycle of a cadence, then a disable or
+       enable in each cycle, with the links carrying events on the same grid
+       whenever they are not played
+   * - ``refused_buffer_accesses``
+     - Every kind of refused buffer access: a link read while ``ON``, link
+       writes while ``ON`` or ``ARMED``, frame buffer writes, ``SPY_ADDR``
+       with buffer 6 or 7 and an ``ARM`` while ``BUSY``, each leaving the
+       address as it was
+   * - ``reset_mid_capture``
+     - Reset after the mark with a ``SPY_DATA`` read under way when
+       ``rst_ni`` rises, a cleared status, then a new capture
+   * - ``reset_mid_playback``
+     - Reset in the middle of a played cadence stops playback at once, the
+       loaded bank survives it, and a buffer read and a status read in the
+       first cycles after reset are answered
+   * - ``test_top_spy_xrand``
+     - From random initial state: the status registers clear after reset,
+       then a capture is read back
+
+``jet_full_occupancy_1000`` arms an error capture on the framing flags before
+its 1,000 events, which a stream that keeps the input contract never raises,
+and reads ``CAPTURE_STATUS`` at its end: still armed and busy, nothing
+marked. The gate-level stream test (``make gls``) captures its first started
+event and reads 16 track words and the main frame back against the model.
+
+The unit test ``test_spy.py`` drives ``gpf_spy`` with its four link units at
+their ports, with a reference of the capture and playback rules written in
+the test from the specification and the port contracts. It compares every
+status field, the trigger, the read data and the receiver side every cycle,
+and reads back every link word and every frame word. ``random_mix`` runs 700
+random steps of arms, aborts, playback, buffer accesses, lock changes and
+resets.
+
 PUPPI accuracy
 --------------
 
@@ -1739,8 +1860,9 @@ Planned work
 The later hardware work of the requirements follows the PUPPI candidate lane,
 one feature at a time: halo exchange between neighbouring instances, a
 seeded-cone jet and missing-HT stage on the serialized stream, a tau candidate
-builder, and per-region occupancy histograms readable over APB. All of them
-are built and measured.
+builder, per-region occupancy histograms readable over APB, and the link
+capture and playback that a trigger chip needs at bring-up. All of them are
+built and measured.
 
 Known issues
 ------------
