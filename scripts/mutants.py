@@ -467,8 +467,11 @@ def run(args):
     unexpected = 0
     for ident, outcome, tail in results:
         want = expected[ident]
+        # A known row is listed as a known issue: its fault is neither killed nor
+        # proved, and it stays out of the failure count until it is resolved.
         ok = (outcome == "killed" or (want == "equivalent" and outcome == "equivalent")
-              or (want.startswith("waived") and outcome == "survived"))
+              or (want.startswith("waived") and outcome == "survived")
+              or (want.startswith("known") and outcome in ("survived", "not-proved")))
         mark = "ok " if ok else "BAD"
         print(f"{mark} {ident} {outcome} (expect {want})")
         if not ok:
@@ -477,8 +480,11 @@ def run(args):
                 print("    " + tail.replace("\n", "\n    "))
     killed = sum(1 for _, outcome, _ in results if outcome == "killed")
     proved = sum(1 for _, outcome, _ in results if outcome == "equivalent")
+    known = sum(1 for ident, outcome, _ in results
+                if expected[ident].startswith("known") and outcome in ("survived", "not-proved"))
     rest = len(results) - killed - proved
-    print(f"mutants: {killed} killed, {proved} proved equivalent, {rest} neither, {unexpected} unexpected")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {rest} neither ({known} known issues), "
+          f"{unexpected} unexpected")
     return 1 if unexpected else 0
 
 
