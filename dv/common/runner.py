@@ -25,6 +25,7 @@ CHECKERS = {
     "gpf_jet_chain.sv": REPO / "dv" / "tests" / "checks" / "gpf_jet_chain_checks.sv",
     "gpf_link_rx.sv": REPO / "dv" / "tests" / "checks" / "gpf_link_rx_checks.sv",
     "gpf_regs.sv": REPO / "dv" / "tests" / "checks" / "gpf_regs_checks.sv",
+    "gpf_spy.sv": REPO / "dv" / "tests" / "checks" / "gpf_spy_checks.sv",
     "gpf_store_slots.sv": REPO / "dv" / "tests" / "checks" / "gpf_store_slots_checks.sv",
     "gpf_tau_seeds.sv": REPO / "dv" / "tests" / "checks" / "gpf_tau_checks.sv",
     "gpf_tau_chain.sv": REPO / "dv" / "tests" / "checks" / "gpf_tau_checks.sv",
