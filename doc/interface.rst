@@ -1796,8 +1796,8 @@ so a write in cycle ``W`` applies to the cadences whose phase 0 is in cycle
   ``ENABLE`` in cycle ``C``, the first played cadence starts at the first phase
   0 of the timer's grid in cycle ``C + 4`` or later. The grid continues from
   the phase 0 of the latest started event in steps of 48 cycles. That
-  cadence takes the crossing number of the latest event started by its
-  phase 0 ``Q``, advanced by 6 once.
+  cadence takes the crossing number of the latest event whose phase 0 lies
+  at least 6 cycles before the cadence's phase 0 ``Q``, advanced by 6 once.
 - Start, unlocked: when ``LOCKED`` reads 0 in cycle ``C + 1``, playback starts
   its own grid with phase 0 in cycle ``C + 4`` and takes the crossing number
   of ``PLAYBACK_BX``. The timer hunts on the played beats as on link beats and
@@ -1805,8 +1805,8 @@ so a write in cycle ``W`` applies to the cadences whose phase 0 is in cycle
   advance, which needs ``REWRITE``.
 - Each later cadence takes the crossing number of the one before advanced by
   6. A cadence whose previous cadence was not played, other than the first
-  of an unlocked start, takes the latest started event's crossing number
-  advanced by 6. While playback runs, its grid is kept, and the timer's event starts do
+  of an unlocked start, takes the crossing number of the latest event whose
+  phase 0 lies at least 6 cycles before its own, advanced by 6. While playback runs, its grid is kept, and the timer's event starts do
   not move it.
 - With ``REWRITE`` set, every played beat whose ``tuser`` flag is set carries
   the cadence's crossing number in bits 11:0 of ``tdata``. Without it the

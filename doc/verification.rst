@@ -2273,3 +2273,39 @@ suite.
    * - Internal names in the sums test
      - ``test_jet_sums`` reads internal signals to show that the gain waits
        for free multiplier cycles, so it fails if they are renamed.
+   * - Fault M137 neither killed nor proved
+     - M137 sets the reset value of the trace bank flop of ``gpf_spy`` to 1.
+       Every trace start writes that flop before the first trace write, so no
+       port of the instance can differ. The unit drives the trace write
+       address to its link units in every cycle, written or not, so the unit's
+       ports do differ, and eqy's k-induction cannot rule out a running trace
+       with a differing bank, which no reset reaches. The row is not waived,
+       because two waivers stand. It is marked ``known`` in the table, which
+       keeps it out of the failure count of ``make mutants``, until the
+       project decides on it.
+   * - Capture taps on units laid out before
+     - The capture bit widens the event descriptor and the tap event, which
+       ``gpf_pf_arbiter``, ``gpf_puppi_weight``, ``gpf_packer``,
+       ``gpf_jet_chain``, ``gpf_jet_sums``, ``gpf_tau_seeds`` and
+       ``gpf_tau_chain`` carry in flops without reading. Their synthesized
+       cells moved by -349 to +624 (``make synth`` at baaa0b7), and they were
+       not laid out again, so their layout figures are of the RTL before.
+   * - Capture and playback proof at small sizes with an assumed neighbour
+     - ``spy_prove`` runs two links, a 6-cycle cadence, 16-word buffers and
+       8-word frames, and the harness plays the region store, the framers
+       and the register block. It proves the spy's acceptance of a mark, not
+       that a mark is made only for an armed event; that rule is checked in
+       the region store's assertions and its unit test. The trace's bank and
+       word and the ``LATE`` bit are not proved. ``CaptureDone`` was not shown
+       firing on a fault of its own, because the planted fault of a late
+       ``DONE`` left the bounded run undecided.
+   * - Unpredicted words in the capture tests
+     - The testbench records only transferred beats, so the data and the
+       ``tuser`` and ``tlast`` flags of a port cycle without a transfer are
+       unknown to the model, and words never written since power-up are too.
+       The capture tests skip those words and assert a floor on the words
+       compared instead.
+   * - Playback of an unloaded bank not modelled
+     - The model refuses to predict a played word it does not know, so no
+       top-level test plays a bank it has not loaded, although the
+       specification says that nothing hangs then.
