@@ -130,11 +130,19 @@ async def full_occupancy_gate_level(dut):
     await env.read_spy(FRAME_A, 0, checks.FRAME_WORDS)
     await env.swap()
     await env.finish(min_frames=EVENTS)
-    known = sum(1 for access, response in zip(env.segment.apb, env.results[-1].apb_responses)
+    # A port cycle without a transfer leaves its data unknown to the model, so
+    # only the track words of transferred beats and every frame word count.
+    result = env.results[-1]
+    assert len(result.marked) == 1, f"one event marked, the model marks {result.marked}"
+    phase0 = result.marked[0]
+    transferred = sum(1 for beat in env.segment.beats[LINK_TRACKS]
+                      if phase0 <= beat[0] < phase0 + CAPTURED_LINK_WORDS)
+    known = sum(1 for access, response in zip(env.segment.apb, result.apb_responses)
                 if not access[1] and access[2] == REG["SPY_DATA"] and response is not None
                 and response[0] is not None)
-    assert known >= 2 * (CAPTURED_LINK_WORDS + checks.FRAME_WORDS), (
-        f"the model predicts {known} of the captured halves read back")
+    assert known >= 2 * (transferred + checks.FRAME_WORDS), (
+        f"the model predicts {known} of the captured halves read back, "
+        f"{2 * (transferred + checks.FRAME_WORDS)} expected")
     problems = checks.every_event_frozen(env.closing_readout, counter_reads(env)["EVENTS"], EVENTS)
     assert not problems, f"{len(problems)} histogram check(s) failed, first: {problems[0]}"
 
