@@ -20,7 +20,7 @@ from test_regs import REG, arm_reset
 
 HERE = Path(__file__).parent
 FRONT_RTL = ["gpf_pkg.sv", "gpf_cadence.sv", "gpf_link_rx.sv"]
-REGS_RTL = ["gpf_pkg.sv", "gpf_counter.sv", "gpf_regs_counters.sv", "gpf_regs.sv"]
+REGS_RTL = ["gpf_pkg.sv", "gpf_counter.sv", "gpf_regs_counters.sv", "gpf_regs_spy.sv", "gpf_regs.sv"]
 REGS_TESTS = ["shadow_write_after_commit", "event_after_immediate_commit", "status_around_commit",
               "hist_accesses"]
 SLOTS_RTL = ["gpf_pkg.sv", "gpf_store_slots.sv"]
@@ -104,8 +104,8 @@ HIST_CONTROL_FAULT = (
 # A window read is requested again in its second wait, so ready never rises
 WINDOW_WAIT_FAULT = (
     "rtl/gpf_regs.sv",
-    "& (!penable_i | (!pready_q & !hist_read_q & !window_wait_q));",
-    "& (!penable_i | (!pready_q & !hist_read_q));",
+    "& (!penable_i | (!pready_q & !hist_read_q & !window_wait_q & !spy_waiting));",
+    "& (!penable_i | (!pready_q & !hist_read_q & !spy_waiting));",
 )
 
 # Store slot faults, each with the check of gpf_store_slots_checks that must fire
@@ -457,7 +457,8 @@ async def missing_headers(dut):
 async def start_regs(dut):
     for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i", "pprot_i",
                  "commit_take_i", "evt_start_i", "frame_done_i", "frame_commit_i", "locked_i",
-                 "expected_bx_i", "rx_cnt_i", "region_cnt_i", "event_cnt_i"):
+                 "expected_bx_i", "rx_cnt_i", "region_cnt_i", "event_cnt_i", "spy_status_i", "spy_read_i",
+                 "spy_cnt_i"):
         getattr(dut, name).value = 0
     await arm_reset(dut)
     start_clock(dut.clk_i)
