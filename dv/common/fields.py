@@ -75,6 +75,9 @@ DESC = Layout(
         ("objects", 32, False),  # link n in bits 8n to 8n + 7
     ]
 )
+# Event record of the PUPPI framer's slot tap, as the jet and tau units take it
+TAP_EVT = Layout([("bx", 12, False), ("flags", 20, False), ("vtx_missing", 1, False), ("halo", 2, False),
+                  ("commit", 1, False), ("capture", 1, False), ("written", 1, False), ("emitted", 7, False)])
 ITEM = Layout([("valid", 1, False), ("key", 24, False), ("word", 64, False)])
 CFG = Layout(
     [

@@ -579,7 +579,8 @@ module gpf_spy_link_checks
 
   // COPY OF THE BUFFER
   // Words and flags survive reset, as in the buffer. A word is compared only
-  // once it has been written since the start.
+  // once it has been written after the first reset, because from a random
+  // start the control flops can write before any reset.
   spy_beat_t             beat_q;
   spy_beat_t             write_beat;
   logic                  write;
@@ -593,7 +594,7 @@ module gpf_spy_link_checks
 
   always @(posedge clk_i) begin
     beat_q <= beat_i;
-    if (write && 32'(ctrl_i.write_word) < Depth) begin
+    if (gpf_reset_seen && write && 32'(ctrl_i.write_word) < Depth) begin
       words_q[ctrl_i.write_word].data  <= write_beat.data;
       words_q[ctrl_i.write_word].flags <= has_flags(ctrl_i.write_word) ? write_beat.flags : '0;
       known_q[ctrl_i.write_word]       <= 1'b1;

@@ -3,7 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
-from common.fields import Layout
+from common.fields import TAP_EVT, Layout
 from common.runner import run_cocotb, start_clock, watchdog
 
 NUM_PES = 16
@@ -23,8 +23,6 @@ TAP = Layout([("active", 1, False), ("first", 1, False), ("last", 1, False), ("v
               ("word", 64, False)])
 WORD = Layout([("type_bits", 24, False), ("id", 3, False), ("phi", 11, True), ("eta", 12, True),
                ("pt", 14, False)])
-TAP_EVT = Layout([("bx", 12, False), ("flags", 20, False), ("vtx_missing", 1, False), ("halo", 2, False),
-                  ("commit", 1, False), ("written", 1, False), ("emitted", 7, False)])
 JET = Layout([("valid", 1, False), ("saturated", 1, False), ("count", 6, False), ("phi", 11, True),
               ("eta", 12, True), ("pt", 16, False)])
 JET_EVT = Layout([("tap", TAP_EVT.width, False), ("jets", 5, False), ("unclustered", 7, False),
@@ -154,7 +152,7 @@ def random_cfg(rng):
 
 def random_tap_evt(rng, emitted, commit):
     return dict(bx=rng.randrange(3564), flags=rng.getrandbits(20), vtx_missing=rng.getrandbits(1),
-                halo=rng.getrandbits(2), commit=commit, written=rng.getrandbits(1), emitted=emitted)
+                halo=rng.getrandbits(2), commit=commit, capture=0, written=rng.getrandbits(1), emitted=emitted)
 
 
 # TEST

@@ -6,7 +6,7 @@ from pathlib import Path
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
-from common.fields import Layout
+from common.fields import TAP_EVT, Layout
 from common.runner import run_cocotb, start_clock, watchdog
 
 MODEL_DIR = Path(__file__).resolve().parents[2] / "model"
@@ -40,8 +40,6 @@ TAU = Layout([("valid", 1, False), ("iso", 13, False), ("charge", 7, True), ("st
               ("prongs", 6, False), ("phi", 11, True), ("eta", 12, True), ("pt", 16, False)])
 CFG = Layout([("seed_threshold", 14, False), ("signal_dr2", 16, False), ("iso_dr2", 16, False),
               ("rel_iso", 8, False)])
-TAP_EVT = Layout([("bx", 12, False), ("flags", 20, False), ("vtx_missing", 1, False), ("halo", 2, False),
-                  ("commit", 1, False), ("capture", 1, False), ("written", 1, False), ("emitted", 7, False)])
 TAU_EVT = Layout([("tap", TAP_EVT.width, False), ("seeds", 4, False), ("lost_seeds", 7, False)])
 COUNTS = Layout([("frame_written", 1, False), ("frame_dropped", 1, False), ("taus", 4, False),
                  ("isolated", 4, False), ("lost_seeds", 7, False)])
