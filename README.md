@@ -84,14 +84,14 @@ on the coverage models, so the test figures name `make coverage`.
 | Two-ended store | slot rules and conservation proved | proved unbounded at a capacity of 4 | `make formal` (`store_slots`) |
 | Sorter, framer, claim, commit, receiver, jet proofs | proved at small sizes, each depth stated | full proofs | `make formal` |
 | Proved properties as concurrent assertions | every property also run in Verilator | every property, each shown to fire on a fault | `make formal`, `make coverage` |
-| One-line RTL faults caught | 30 faults, half in control logic, each killed or proved equivalent, at most two waived | 124 faults, 112 killed, 10 equivalent, 2 waived (M14, M31) | `make mutants` |
+| One-line RTL faults caught | 30 faults, half in control logic, each killed or proved equivalent, at most two waived | 149 faults, 136 killed, 10 equivalent, 2 waived (M14, M31), 1 neither killed nor proved (M137, a known issue) | `make mutants` |
 | Lint | Verilator `-Wall` and slang clean, Verible format | clean on both builds, two waivers with reasons | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
-| Line and branch coverage | 90% per RTL file, 95% for the instance | 100% line in every file, instance 99.80% branch | `make coverage` |
-| Functional cover points | every point of the test plan | 207 of 207 | `make coverage` |
+| Line and branch coverage | 90% per RTL file, 95% for the instance | 100% line in every file, instance 99.83% branch | `make coverage` |
+| Functional cover points | every point of the test plan | 221 of 221 | `make coverage` |
 | CI run time | about 30 minutes, at most 40 with 4 jobs on 8 cores | 39 min 6 s on an idle machine (half hour missed) | `.ci/run` |
-| Synthesized instance, ideal clock | synthesized and timed | setup +986.0 ps (WC), hold +1.3 ps (BC), 466,679 cells | `make synth` |
-| Gate-level netlist | stream test passes, controls known after reset | both pass, the frozen bank after a swap equal to the model | `make gls` |
+| Synthesized instance, ideal clock | synthesized and timed | setup +886.8 ps (WC), hold +1.3 ps (BC), 481,719 cells | `make synth` |
+| Gate-level netlist | stream test passes, controls known after reset | both pass, the frozen bank after a swap and a capture read back equal to the model | `make gls` |
 | Layout, unit by unit | routed, no DRC, slack at least 0 at WC and BC | every unit meets them, figures in syn/README.rst | `make pnr BLOCK=<unit>` |
 | Histogram cases against the model | every case of the test plan | all 16 pass, and `hist_register_map` | `make coverage` (`test_top_hist`) |
 | Frozen bank after every swap | equal to the model, bins summing to the event count | equal and summing in every test that swaps | `make coverage` |
@@ -101,6 +101,12 @@ on the coverage models, so the test figures name `make coverage`.
 | Lint and elaboration with the histograms | clean | clean | `make lint`, `make elab` |
 | Coverage with the histograms | 100% line per unit, 90% branch | 100% line and branch in `gpf_hist` | `make coverage` |
 | Histogram cover points | every point hit | 20 of 20 | `make coverage` |
+| Capture and playback cases against the model | every case of the test plan, six buffers and status read back | all 24 pass | `make coverage` (`test_top_spy`) |
+| Capture and playback units at their ports | equal to their own reference every cycle | all 8 pass, every link and frame word read back | `make coverage` (`test_spy`) |
+| Error capture in the 1,000-event run | never fires, status read at the end | still armed and busy, nothing marked | `make coverage` (`jet_full_occupancy_1000`) |
+| Capture and playback proof | 2 links, 6-cycle cadence, 8-word frames, each depth stated | proved by k-induction at depth 3, covers reached at depth 40 | `make formal` (`spy`) |
+| Coverage with the capture | 100% line per unit, 90% branch | 100% line and branch in `gpf_spy`, `gpf_spy_link` and `gpf_regs_spy` | `make coverage` |
+| Capture cover points | every point hit | 14 of 14 | `make coverage` |
 
 ## Misses and known issues
 
