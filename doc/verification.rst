@@ -1753,9 +1753,15 @@ are in the layout notes with their revisions.
    * - One-line RTL faults caught
      - 30 faults drawn across the units, half in control logic, each killed
        or proved equivalent, at most two waived
-     - 124 faults, 61 in control logic, of which 112 killed, 10 proved
-       equivalent by eqy (M09, M23, M26, M30, M37, M43, M77, M78, M117 and
-       M131) and 2 waived (M14, M31). The 14 newest (M118 to M131) were drawn
+     - 149 faults, of which 136 killed, 10 proved equivalent by eqy (M09,
+       M23, M26, M30, M37, M43, M77, M78, M117 and M131), 2 waived (M14,
+       M31) and M137 neither killed nor proved, a known issue. The 25 newest
+       (M132 to M156) were drawn by the script from the lines that the
+       capture and playback added or changed, 16 of them in control logic.
+       Of these, 24 are killed and M137 (the reset value of the trace bank of
+       ``gpf_spy``) is equivalent by reasoning but not proved. Two of them,
+       M132 and M146, were followed to lines that a fix moved or changed
+       before their first run. Before them, the 14 (M118 to M131) were drawn
        by the script from the lines that the histograms added or changed, 8
        of them in control logic. Of these, 13 are killed and M131 (the reset
        value of the packer's vertex flag, read only with the slot flag reset
@@ -1780,15 +1786,15 @@ are in the layout notes with their revisions.
    * - Line and branch coverage
      - 90% of lines and branches, every exclusion with a reason (we hold 90%
        for each RTL file and 95% for the instance)
-     - As in the coverage results above. Every jet, tau and histogram unit
-       is at 100% line and branch
+     - As in the coverage results above. Every jet, tau, histogram and
+       capture unit is at 100% line and branch
      - ``make coverage``
    * - Functional cover points
      - Every point of the test plan reached
-     - 207 of 207, among them each lane's drop, dropped flag and
+     - 221 of 221, among them each lane's drop, dropped flag and
        truncation, the two selections disagreeing both ways, every exchange
-       case of the test plan, the jet cases, the tau cases and the histogram
-       points below
+       case of the test plan, the jet cases, the tau cases, the histogram
+       points and the 14 capture points below
      - ``make coverage``
    * - Histogram cases against the model
      - Each case of the test plan, every histogram read equal to the model's
@@ -1826,7 +1832,33 @@ are in the layout notes with their revisions.
      - ``make formal``
    * - Histogram cover points
      - Every histogram point of the test plan reached
-     - 20 of 20, counted among the 207 above
+     - 20 of 20, counted among the 221 above
+     - ``make coverage``
+   * - Capture and playback cases
+     - Every case of the test plan against the model, the six buffers and
+       the status read back
+     - All 24 cases of ``test_top_spy`` pass, with every read equal to the
+       model and a floor of known words compared in each
+     - ``make coverage``
+   * - Capture and playback units at their ports
+     - Every output equal to the unit test's own reference in every cycle
+     - All 8 functions of ``test_spy`` pass, every link word and frame word
+       read back
+     - ``make coverage``
+   * - Error capture in the 1,000-event run
+     - Armed before the run, never fires, status read at its end
+     - Still armed and busy, nothing marked
+     - ``make coverage`` (``jet_full_occupancy_1000``)
+   * - Capture and playback proof
+     - 2 links, a 6-cycle cadence and 8-word frames, each depth stated
+     - ``spy_prove`` proved by k-induction at depth 3, ``spy_reach`` reaches
+       every cover by depth 40
+     - ``make formal``
+   * - Capture coverage and cover points
+     - 100% line per unit, 90% branch, every point of the test plan
+     - 100% line and branch in ``gpf_spy``, ``gpf_spy_link`` and
+       ``gpf_regs_spy``, 14 of 14 capture points, counted among the 221
+       above
      - ``make coverage``
    * - CI run time
      - About 30 minutes, about 10 for lint, test and elaboration, and at most
