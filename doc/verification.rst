@@ -1463,8 +1463,8 @@ excluded points per file.
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` (757 tests passed, in ``.ci/run`` at
-revision 37d05c0) gave the figures below. A line point is a Verilator block,
+The last run of ``make coverage`` (818 tests passed, in ``.ci/run`` at
+revision a6b1b20) gave the figures below. A line point is a Verilator block,
 so the counts are blocks, not source lines.
 
 .. list-table::
@@ -1481,13 +1481,13 @@ so the counts are blocks, not source lines.
      - 100% (44 of 44)
      - 97.22% (35 of 36)
    * - ``gpf_framer.sv``
-     - 100% (13 of 13)
-     - 97.06% (33 of 34)
+     - 100% (14 of 14)
+     - 97.62% (41 of 42)
    * - Instance
-     - 100% (778 of 778)
-     - 99.80% (1,010 of 1,012)
+     - 100% (849 of 849)
+     - 99.83% (1,160 of 1,162)
    * - Cover points
-     - 207 of 207 reached
+     - 221 of 221 reached
      -
 
 The two uncovered points are explained below. The report lists 396 excluded
@@ -1505,7 +1505,7 @@ elaboration.
      - Shown unreachable. The condition reads the constant reset value of
        ``rmin_sq``, which is not zero. The same test on the committed value
        (line 79) is covered.
-   * - ``gpf_framer.sv`` line 156, the empty flag queue at a frame
+   * - ``gpf_framer.sv`` line 157, the empty flag queue at a frame
      - The flag queue of the halo exchange holds the flags of every event
        before its frame, and the queue's assertion forbids reading it empty.
 
@@ -1521,15 +1521,15 @@ We know of these limits of the measurement:
 - The rule finds checker code by its text. Checker logic written outside the
   macros, the assertion statements and the ``SYNTHESIS`` and ``FORMAL`` regions
   counts as RTL.
-- The pytest session of the last run took 1,430 s of wall time with four
-  workers (``JOBS=4 .ci/run`` on a clean clone, on an otherwise idle machine
-  of eight cores, with ``make formal`` beside it).
+- The pytest session of the last run took 2,441 s of wall time with four
+  workers (``JOBS=4 .ci/run`` on a clean clone, with ``make mutants`` and
+  ``make formal`` beside it and a layout of three threads on the machine).
 
 Measured results
 ----------------
 
 The test, coverage, fault, proof and CI figures below come from ``.ci/run``
-at revision 37d05c0. CI runs the tests once, on the coverage models, so their
+at revision a6b1b20, except where a row names another. CI runs the tests once, on the coverage models, so their
 figures name ``make coverage``. The synthesis, gate-level and layout figures
 are in the layout notes with their revisions.
 
@@ -1863,12 +1863,16 @@ are in the layout notes with their revisions.
    * - CI run time
      - About 30 minutes, about 10 for lint, test and elaboration, and at most
        40 minutes with 4 jobs on 8 cores
-     - 39 min 6 s with ``JOBS=4`` on an otherwise idle machine of eight
-       cores, on a clean clone with an empty HOME, at revision 37d05c0
+     - 63 min 34 s with ``JOBS=4`` on a clean clone with an empty HOME, at
+       revision a6b1b20, beside the layout of the store unit (three threads)
+       for most of the run. ``make coverage`` took 40 min 41 s of pytest for
+       818 tests, with ``make mutants`` (3 jobs) and ``make formal`` (2 jobs)
+       beside it, and ``tau_bmc`` took 49 min 10 s. The run on an idle
+       machine was not made, so the 40 minutes are not shown met. Before the
+       capture, 39 min 6 s on an idle machine at revision 37d05c0
        (``make coverage`` 23 min 50 s of pytest for 757 tests, then
        ``make mutants`` about 14 minutes, with ``make formal`` beside them and
-       ``tau_bmc`` at 33 min 47 s). This meets the 40 minutes and misses the
-       half hour aimed at. An earlier run with the histograms, at a revision
+       ``tau_bmc`` at 33 min 47 s). An earlier run with the histograms, at a revision
        that was later committed again in other steps, took 64 min 15 s beside
        four layouts, the synthesis and the gate-level run. Before the
        histograms, 35 min 41 s at revision
@@ -1965,12 +1969,14 @@ suite.
        that the four-band test tells the bands apart, not how well the suite
        catches a drawn fault.
    * - CI run time
-     - The last ``.ci/run`` took 39 min 6 s with ``JOBS=4`` on an idle
-       machine of eight cores at revision 37d05c0 (Measured results). It
-       meets the 40 minutes asked for with 4 jobs on 8 cores and misses the
-       half hour aimed at. Its pytest session of 23 min 50 s misses the ten
-       minutes aimed at for lint, test and elaboration, and ``tau_bmc`` alone
-       takes 33 min 47 s of the run beside it.
+     - The last ``.ci/run`` took 63 min 34 s with ``JOBS=4`` at revision
+       a6b1b20, beside a layout of three threads (Measured results). It was
+       not timed on an idle machine, so the 40 minutes asked for with 4 jobs
+       on 8 cores are not shown met, and the half hour aimed at is missed.
+       The fault runs now run beside the suite. Before the capture, the run
+       took 39 min 6 s on an idle machine. Its pytest session of 23 min 50 s
+       missed the ten minutes aimed at for lint, test and elaboration, and
+       ``tau_bmc`` alone took 33 min 47 s of the run beside it.
        Earlier, a run of the exchange's final RTL with ``JOBS=2``, held to
        two cores by ``taskset`` while layouts ran on others, took 47 min 6 s.
        ``puppi_accuracy`` and the five ``puppi_range_*`` runs take about 19

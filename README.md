@@ -89,7 +89,7 @@ on the coverage models, so the test figures name `make coverage`.
 | Elaboration | no latch, loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
 | Line and branch coverage | 90% per RTL file, 95% for the instance | 100% line in every file, instance 99.83% branch | `make coverage` |
 | Functional cover points | every point of the test plan | 221 of 221 | `make coverage` |
-| CI run time | about 30 minutes, at most 40 with 4 jobs on 8 cores | 39 min 6 s on an idle machine (half hour missed) | `.ci/run` |
+| CI run time | about 30 minutes, at most 40 with 4 jobs on 8 cores | 63 min 34 s beside a layout, not timed idle (40 minutes not shown met, half hour missed) | `.ci/run` |
 | Synthesized instance, ideal clock | synthesized and timed | setup +886.8 ps (WC), hold +1.3 ps (BC), 481,719 cells | `make synth` |
 | Gate-level netlist | stream test passes, controls known after reset | both pass, the frozen bank after a swap and a capture read back equal to the model | `make gls` |
 | Layout, unit by unit | routed, no DRC, slack at least 0 at WC and BC | every unit meets them, figures in syn/README.rst | `make pnr BLOCK=<unit>` |
@@ -113,19 +113,22 @@ on the coverage models, so the test figures name `make coverage`.
 The list holds the targets missed or met in part and the known weaknesses.
 None of them corrupts data or hangs the block.
 
-- Lint, test and elaboration take more than the ten minutes aimed at (23 min 50 s of pytest), and CI takes 39 min 6 s, over the half hour aimed at, with `tau_bmc` alone at 33 min 47 s beside the tests.
+- Lint, test and elaboration take more than the ten minutes aimed at (40 min 41 s of pytest beside the fault runs and a layout), and CI took 63 min 34 s beside a layout. It was not timed on an idle machine, so its 40 minutes are not shown met, and the half hour aimed at is missed.
 - CI was not timed on two cores.
 - Paths between units are timed only against the SDC budgets.
-- Four units hold by less than 4 ps at BC after routing, and the register-file macros have one typical timing view, so their paths are not timed at the real corners.
+- Some units hold by less than 4 ps at BC after routing, and the register-file macros have one typical timing view, so their paths are not timed at the real corners.
 - `make pnr` does not check that the extracted network of a net reaches every pin of that net.
 - The cone slice and the region store are over the architecture's per-unit budget of about 30,000 cells.
-- The jet chain (27,386 cells), jet sums (8,443) and tau units (12,920, 18,408 and 9,596) are over the architecture's budgets.
+- The jet chain (27,386 cells), jet sums (8,443) and tau units (12,920, 18,408 and 10,041) are over the architecture's budgets.
 - The exchange tracks take two more 64x64 register files.
 - The jet sums unit iterates its CORDIC in one stage, not pipelined.
 - The two-ended store is proved at a capacity of 4 only, and `tau_bmc` is bounded at depth 30.
 - A rise of `COMMIT_BUSY` between two `STATUS` reads is caught by the scoreboards only.
 - A waiting swap can be held off by records 9 cycles apart, which the unit allows and the instance never gives (48 cycles).
 - A saturated histogram value (255) is tested in the `gpf_hist` unit test only.
+- Fault M137 (a reset value of the capture unit's trace bank) is equivalent by reasoning but neither killed nor proved by eqy. It is not waived and is kept out of the failure count as a known issue.
+- The arbiter, weight unit, packer, jet chain, jet sums and both tau chains carry the capture bit in flops and were not laid out again, so their layout figures are of the RTL before the capture.
+- The capture proof runs at two links and 16-word buffers with the region store, framers and register block as its environment, and leaves the trace's bank and word and the late-beat bit to simulation.
 
 ## Running
 
