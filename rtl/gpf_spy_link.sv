@@ -56,6 +56,7 @@ module gpf_spy_link
   spy_beat_t                  beat_q;  // port beat of three cycles ago
   spy_beat_t                  write_beat;
   logic                       write;
+  logic       [ RamAddrW-1:0] write_address;
   spy_flags_t [FlagWords-1:0] flags_q;
 
   always_ff @(posedge clk_i) begin
@@ -64,6 +65,11 @@ module gpf_spy_link
 
   assign write = ctrl_i.trace_write || ctrl_i.apb_write;
   assign write_beat = ctrl_i.apb_write ? {ctrl_i.apb_flags, ctrl_i.apb_data} : beat_q;
+
+  // The register file asks 50 ps of hold on its address pins, more than the
+  // clock-to-output of the unreset flop in gpf_spy that drives them, so the
+  // address passes a gate on the write enable first.
+  assign write_address = write ? RamAddrW'(ctrl_i.write_word) : '0;
 
   always_ff @(posedge clk_i) begin
     if (write && has_flags(ctrl_i.write_word[OffsetW-1:0])) begin
@@ -91,7 +97,7 @@ module gpf_spy_link
       .clk_i,
       .rst_ni,
       .we_i   (write),
-      .waddr_i(RamAddrW'(ctrl_i.write_word)),
+      .waddr_i(write_address),
       .wdata_i(write_beat.data),
       .re_i   (read),
       .raddr_i(RamAddrW'(ctrl_i.read_word)),
