@@ -65,10 +65,11 @@ export HOLD_SLACK_MARGIN = $(or $(GPF_HOLD_MARGIN_$(BLOCK)),30)
 # of 20% of a unit's instances, so each timing repair may add up to 50%, and
 # 60% in the small units (hold_buffers.tcl). Reaching the cap stops the flow.
 # The link receiver has about 200 output bits on about 900 cells, and each
-# output needs two to four buffers, so its cap is 150%.
+# output needs two to four buffers, so it takes the resizer's largest cap of
+# 100%.
 GPF_BUFFER_PERCENT_gpf_cadence = 60
 GPF_BUFFER_PERCENT_gpf_cand_store = 60
-GPF_BUFFER_PERCENT_gpf_link_rx = 150
+GPF_BUFFER_PERCENT_gpf_link_rx = 100
 export GPF_BUFFER_PERCENT = $(or $(GPF_BUFFER_PERCENT_$(BLOCK)),50)
 export PRE_CTS_TCL = $(GPF_ROOT)/syn/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(GPF_ROOT)/syn/hold_buffers.tcl
