@@ -370,7 +370,9 @@ the time of the review.
      - medium
      - A budget of their own, output valid by 1,000 ps and input due at
        1,500 ps, both held for 20 ps, with 40% left in ``gpf_halo_rx`` (Port
-       timing in the interface specification). Holding both for 0 ps was
+       timing in the interface specification). ``gpf_halo_rx`` is laid out
+       against the same 20 ps of input hold, not the 62 ps of other unit
+       inputs, which the instance does not promise. Holding both for 0 ps was
        tried first, and ``make synth`` showed the receiving flops 9.1 ps
        short.
      - ``make pnr BLOCK=gpf_regionizer``, ``make pnr BLOCK=gpf_halo_rx`` and

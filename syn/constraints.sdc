@@ -3,8 +3,9 @@ set clk_port [get_ports clk_i]
 create_clock -name clk_i -period $clk_period $clk_port
 
 # PORT BUDGETS
-# Every block output and every instance output comes straight from a flop, so
-# a path that crosses a block edge is cut into three shares of the period:
+# Block and instance outputs come from flops, apart from the paths with budgets
+# of their own below, so a path that crosses a block edge is cut into three
+# shares of the period:
 #   launching flop to its block pin     20%
 #   wires and buffers between blocks    20%
 #   receiving block logic to its flop   60%
@@ -131,7 +132,8 @@ if {$design eq "gpf_link_rx"} {
 #   receiving block logic to its flop        40%
 # Between the instances the output group is held 20 ps past the edge, and the
 # input group is held for the same 20 ps, which covers the receiving flops'
-# hold time at BC.
+# hold time at BC. gpf_halo_rx assumes only those 20 ps too, because the wires
+# from the instance pin to its block pin can only add to them.
 set halo_outputs [get_ports -quiet halo_*_o*]
 set halo_inputs [get_ports -quiet {halo_minus_*_i* halo_plus_*_i*}]
 if {$design eq "gpf_top"} {
@@ -141,6 +143,7 @@ if {$design eq "gpf_top"} {
   port_delay input min 20 $halo_inputs
 } elseif {$design eq "gpf_halo_rx"} {
   port_delay input max [expr {0.6 * $clk_period}] [get_ports halo_i*]
+  port_delay input min 20 [get_ports halo_i*]
 }
 
 # PORT ELECTRICAL
