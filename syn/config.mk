@@ -56,10 +56,13 @@ export CORE_UTILIZATION ?= $(or $(GPF_UTILIZATION_$(BLOCK)),45)
 # trees need hold buffers on their outputs. The repair works on estimated
 # wires, and output wires came out up to 21 ps faster after detailed routing,
 # so it aims 30 ps past zero.
-# The clock trees of the cadence and the word store are 45 to 60 ps deep, far
-# below the neighbour clock's 125 ps, and their repair aims 20 ps past zero.
+# The clock trees of the cadence, the word store and the link receiver are
+# far below the neighbour clock's 125 ps, and their repair aims 20 ps past
+# zero. At 30 ps the link receiver needs more buffers than the resizer's
+# largest cap gives.
 GPF_HOLD_MARGIN_gpf_cadence = 20
 GPF_HOLD_MARGIN_gpf_cand_store = 20
+GPF_HOLD_MARGIN_gpf_link_rx = 20
 export HOLD_SLACK_MARGIN = $(or $(GPF_HOLD_MARGIN_$(BLOCK)),30)
 # Hold buffers on most output bits take more than the resizer's default cap
 # of 20% of a unit's instances, so each timing repair may add up to 50%, and
