@@ -58,8 +58,7 @@ export CORE_UTILIZATION ?= $(or $(GPF_UTILIZATION_$(BLOCK)),45)
 # so it aims 30 ps past zero.
 # The clock trees of the cadence, the word store and the link receiver are
 # far below the neighbour clock's 125 ps, and their repair aims 20 ps past
-# zero. At 30 ps the link receiver needs more buffers than the resizer's
-# largest cap gives.
+# zero.
 GPF_HOLD_MARGIN_gpf_cadence = 20
 GPF_HOLD_MARGIN_gpf_cand_store = 20
 GPF_HOLD_MARGIN_gpf_link_rx = 20
@@ -67,13 +66,15 @@ export HOLD_SLACK_MARGIN = $(or $(GPF_HOLD_MARGIN_$(BLOCK)),30)
 # Hold buffers on most output bits take more than the resizer's default cap
 # of 20% of a unit's instances, so each timing repair may add up to 50%, and
 # 60% in the small units (hold_buffers.tcl). Reaching the cap stops the flow.
-# The link receiver has about 200 output bits on about 900 cells, and each
-# output needs two to four buffers, so it takes the resizer's largest cap of
-# 100%.
+# The link receiver has about 200 output bits on about 900 cells and needs
+# about 1,000 hold buffers, more than the resizer's largest cap of 100%, so
+# its repair runs a second pass where the first stops at the cap.
 GPF_BUFFER_PERCENT_gpf_cadence = 60
 GPF_BUFFER_PERCENT_gpf_cand_store = 60
 GPF_BUFFER_PERCENT_gpf_link_rx = 100
 export GPF_BUFFER_PERCENT = $(or $(GPF_BUFFER_PERCENT_$(BLOCK)),50)
+GPF_REPAIR_PASSES_gpf_link_rx = 2
+export GPF_REPAIR_PASSES = $(or $(GPF_REPAIR_PASSES_$(BLOCK)),1)
 export PRE_CTS_TCL = $(GPF_ROOT)/syn/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(GPF_ROOT)/syn/hold_buffers.tcl
 # The region store's bank logic has a few nets of twenty loads, which the
