@@ -238,7 +238,8 @@ bit for bit, while an exchange of two slice numbers is harmless. The top-level
 tests were not run for this review, and no such fault was planted there.
 
 Every block output is driven by a flop, except ``prdata_o`` and ``pslverr_o``
-of ``gpf_regs`` and ``commit_take_o`` of the cadence, which the SDC gives
+of ``gpf_regs``, ``commit_take_o`` of the cadence and, since the link capture,
+the source mux outputs (``rx_*``) of ``gpf_spy_link``, which the SDC gives
 budgets of their own. For setup the block port budgets add up as stated
 (block output by 20%, block input at 40%), the APB budgets at the block and at
 the instance leave 10% for each wire crossing, and ``rst_ni`` has recovery and
