@@ -10,6 +10,9 @@ if {[info commands ::repair_timing_helper_flow] eq ""} {
   rename ::repair_timing_helper ::repair_timing_helper_flow
   proc ::repair_timing_helper {args} {
     set passes [expr {[info exists ::env(GPF_REPAIR_PASSES)] ? $::env(GPF_REPAIR_PASSES) : 1}]
+    if {![string is integer -strict $passes] || $passes < 1} {
+      error "hold_buffers.tcl: GPF_REPAIR_PASSES must be 1 or more, not '$passes'"
+    }
     for {set pass 1} {$pass <= $passes} {incr pass} {
       set failed [catch {
         ::repair_timing_helper_flow -max_buffer_percent $::env(GPF_BUFFER_PERCENT) {*}$args
