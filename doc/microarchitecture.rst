@@ -2276,8 +2276,8 @@ Limits
 Size
 ^^^^
 
-``make pnr`` gives 2,603 cells for ``gpf_spy_link`` and 4,063 for
-``gpf_spy``, macros included (syn/README.rst).
+``make pnr`` gives 3,058 cells for ``gpf_spy_link`` and 5,388 for
+``gpf_spy``, macros and hold buffers included (syn/README.rst).
 
 Capture taps
 ~~~~~~~~~~~~
