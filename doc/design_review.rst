@@ -349,7 +349,8 @@ the time of the review.
        for 0 ps instead was tried first and left the arbiter's input flops,
        behind a clock tree far deeper than the neighbour clock, 175 ps short,
        more than the resizer could buffer. The hold repair aims 30 ps past
-       zero. Every unit is laid out again.
+       zero, or 20 ps in the three units with the shallowest clock trees.
+       Every unit is laid out again.
      - ``make pnr BLOCK=<unit>`` of every unit (``syn/constraints.sdc``)
    * - L9
      - The link ports reached ``gpf_spy_link`` at 20% of the period, as at
