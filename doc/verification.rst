@@ -1896,24 +1896,12 @@ are in the layout notes with their revisions.
    * - CI run time
      - About 30 minutes, about 10 for lint, test and elaboration, and at most
        40 minutes with 4 jobs on 8 cores
-     - 63 min 34 s with ``JOBS=4`` on a clean clone with an empty HOME, at
-       revision a6b1b20, beside the layout of the store unit (three threads)
-       for most of the run. ``make coverage`` took 40 min 41 s of pytest for
-       818 tests, with ``make mutants`` (3 jobs) and ``make formal`` (2 jobs)
-       beside it, and ``tau_bmc`` took 49 min 10 s. The run on an idle
-       machine was not made, so the 40 minutes are not shown met. Before the
-       capture, 39 min 6 s on an idle machine at revision 37d05c0
-       (``make coverage`` 23 min 50 s of pytest for 757 tests, then
-       ``make mutants`` about 14 minutes, with ``make formal`` beside them and
-       ``tau_bmc`` at 33 min 47 s). An earlier run with the histograms, at a revision
-       that was later committed again in other steps, took 64 min 15 s beside
-       four layouts, the synthesis and the gate-level run. Before the
-       histograms, 35 min 41 s at revision
-       730736d (``make coverage`` 23 min 54 s of pytest for 635 tests,
-       ``make formal`` beside the other targets with ``tau_bmc`` at 29 min
-       36 s). Four fault rows of that run had moved lines (M61, M62, M76,
-       M79). Their table lines were corrected in a1e9145 and the four rows
-       run again, all killed. The earlier revision f0cdcf7 took 35 min 25 s
+     - 66 min (3,957 s) with ``JOBS=2`` on a clean clone with an empty HOME,
+       at revision 0415d42, beside two layouts of three and four threads for
+       the whole run. ``make coverage`` took 64 min 7 s of pytest for 822
+       tests, with ``make mutants`` (1 job) and ``make formal`` (2 jobs)
+       beside it, and ``tau_bmc`` took 53 min 15 s. No run was made on an
+       idle machine or with 4 jobs, so the 40 minutes are not shown met.
      - ``.ci/run``
    * - Synthesis, gate-level netlist and layouts
      - As in the layout notes
@@ -2061,16 +2049,17 @@ suite.
        to 607 neutrals per band (241 in band 3). A median of 1920 is not
        tried in band 3, and each edge of the range appears in one band only.
    * - PUPPI cone slice above the cell budget
-     - The four ``gpf_puppi_cone`` slices synthesize to 34,694 to 34,979
-       cells (``make synth`` at revision ae93072), and the slice's layout
-       has 34,707 (``make pnr`` at ad9a3e4), against the architecture's
-       per-unit budget of about 30,000. In an earlier run, at about 34,800
-       cells per slice, the eight 512-entry reciprocal lookups took about
-       4,800 of them. The slice is laid out whole and meets every check.
+     - The four ``gpf_puppi_cone`` slices synthesize to 34,728 to 34,947
+       cells (``make synth`` at revision 4afd52a), and the slice's layout
+       has 34,875 (``make pnr`` at d2bc6c7), against the architecture's
+       per-unit budget of about 30,000. In an earlier synthesis, at about
+       34,800 cells per slice, the eight 512-entry reciprocal lookups took
+       about 4,800 of them. The slice is laid out whole and meets every
+       check.
    * - Region store above the cell budget
-     - ``gpf_region_store`` synthesizes to 34,643 cells (``make synth`` at
-       revision ae93072), and its layout has 38,394 (``make pnr`` at
-       9e4cbbd), against the architecture's per-unit budget of about
+     - ``gpf_region_store`` synthesizes to 34,765 cells (``make synth`` at
+       revision 4afd52a), and its layout has 38,390 (``make pnr`` at
+       4afd52a), against the architecture's per-unit budget of about
        30,000. It is laid out whole and meets every check.
    * - Time-zero clock edge in unit testbenches
      - With random initial values a unit testbench can see a clock edge at
@@ -2140,38 +2129,37 @@ suite.
        enters as one increment.
    * - Thin hold margins
      - The synthesized instance holds +1.3 ps at BC on an ideal clock
-       (``make synth``). After routing, the hold slack at BC is +0.7 ps in
-       the track link receiver, +2.0 ps in the weight unit, +3.2 ps in the
-       muon link receiver and +3.5 ps in the vertex unit (``make pnr``), each
-       on a unit output timed against the neighbour clock. The register
-       files have one typical view, so the macro paths of these margins are
-       not timed at the real corners.
+       (``make synth``). After routing, the smallest hold slacks at BC are
+       +2.8 ps in the jet chain, +3.4 ps in the register block and +6.9 ps
+       in the sorter (``make pnr``), each on a unit output timed against the
+       neighbour clock. The register files have one typical view, so the
+       macro paths of these margins are not timed at the real corners.
    * - One latency for every neighbour
      - A unit times its ports against a neighbour clock 125 ps behind the
        edge of ``clk_i``. The larger units reach their flops 93 to 285 ps
-       after their clock pin, while the trees of the cadence and the word
-       store are 45 to 60 ps deep. The cadence and the word
-       store need a hold margin of 20 ps in the repair to meet hold at their
-       outputs (``config.mk``). A unit sign-off therefore assumes when a
+       after their clock pin, while the trees of the cadence, the word store
+       and the link receiver are far shallower. These three need a hold
+       margin of 20 ps in the repair to meet hold at their outputs, and the
+       link receiver about 1,000 hold buffers (``config.mk``). The instance
+       ports are timed from the clock pin of a flop of the instance instead,
+       and the exchange inputs of ``gpf_halo_rx`` take the instance's 20 ps
+       of hold against the neighbour clock, so the two agree only where that
+       flop's tree is 125 ps deep. A unit sign-off therefore assumes when a
        neighbour launches and captures, and no run shows the real margin of
-       a path between units.
+       a path between units or between instances.
    * - Unit layouts at several revisions
      - Each unit's figures come from ``make pnr`` at the revision named in the
-       layout notes, from 1df12f9 to ae93072. A unit keeps them while its
+       layout notes, from 9d237c9 to a813b19. A unit keeps them while its
        synthesized RTL, the SDC and its effective configuration are
-       unchanged, which we checked by the git history of ``rtl/`` and by
-       printing the flow variables of every unit before and after the flow
-       scripts were rewritten. The layouts from cae2dce on were read again
-       with the current ``scripts/pnr_report.py``, and the three earlier ones
-       (1df12f9 and d087316) by the reader of their time, which made the same
-       checks. The versions of the flow and its tools are not recorded.
+       unchanged, which we checked by the git history of ``rtl/`` and
+       ``syn/``. The versions of the flow and its tools are not recorded.
    * - Second instances share a layout
-     - The hadronic and electromagnetic link receivers, the PUPPI framer (only
-       its two tag constants differ), the second sorter and word store and the
-       plus side's exchange receive unit are not laid out on their own. The
-       track and the muon link receivers are.
+     - The hadronic and electromagnetic link receivers, the second sorter and
+       word store, three of the four cone slices and the plus side's exchange
+       receive unit are not laid out on their own. The track and the muon
+       link receivers and both framers are.
    * - Scripts above the aimed size
-     - ``scripts/`` and the Tcl of ``syn/`` hold about 1,600 lines against the
+     - ``scripts/`` and the Tcl of ``syn/`` hold about 1,760 lines against the
        1,500 aimed at, of which the fault runner and the coverage reader take
        about 700.
    * - Register checker compares one settings port
@@ -2184,8 +2172,8 @@ suite.
        zero delay, not the routed netlists of the units. The stream test
        sends six events (the first one locking and five checked) with every
        lane always ready and no APB write before its closing ``SWAP``. In
-       the run at revision ae93072 the frozen bank then held all 8 events
-       that the run started (``EVENTS``). It runs outside CI.
+       the run on the netlist of revision 4afd52a the frozen bank then held
+       all 8 events that the run started (``EVENTS``). It runs outside CI.
    * - No fanout limit
      - Neither the ASAP7 libraries nor the SDC set a maximum fanout, so the
        fanout check of ``make pnr`` has no limit to check and reports none.
@@ -2244,7 +2232,7 @@ suite.
        outside ``make synth``.
    * - Jet units over the plan's cell budget
      - The plan budgets about 16,000 cells for the jet chain and 7,000 for the
-       sums unit. Their layouts have 27,386 and 8,443 cells (``make pnr``,
+       sums unit. Their layouts have 28,259 and 9,038 cells (``make pnr``,
        layout notes), over both. Each element carries three stages of
        position and pt and its event's settings. Both stay under the
        architecture's per-unit budget of about 30,000 cells, which is not a
@@ -2374,13 +2362,6 @@ suite.
        because two waivers stand. It is marked ``known`` in the table, which
        keeps it out of the failure count of ``make mutants``, until the
        project decides on it.
-   * - Capture taps on units laid out before
-     - The capture bit widens the event descriptor and the tap event, which
-       ``gpf_pf_arbiter``, ``gpf_puppi_weight``, ``gpf_packer``,
-       ``gpf_jet_chain``, ``gpf_jet_sums``, ``gpf_tau_seeds`` and
-       ``gpf_tau_chain`` carry in flops without reading. Their synthesized
-       cells moved by -349 to +624 (``make synth`` at baaa0b7), and they were
-       not laid out again, so their layout figures are of the RTL before.
    * - Capture and playback proof at small sizes with an assumed neighbour
      - ``spy_prove`` runs two links, a 6-cycle cadence, 16-word buffers and
        8-word frames, and the harness plays the region store, the framers

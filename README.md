@@ -90,10 +90,10 @@ on the coverage models, so the test figures name `make coverage`.
 | Exchange output reset crossing | no flop cleared by `rst_ni` feeds the output group | none in `gpf_top` | `make elab` |
 | Line and branch coverage | 90% per RTL file, 95% for the instance | 100% line in every file, instance 99.83% branch | `make coverage` |
 | Functional cover points | every point of the test plan | 221 of 221 | `make coverage` |
-| CI run time | about 30 minutes, at most 40 with 4 jobs on 8 cores | 63 min 34 s beside a layout, not timed idle (40 minutes not shown met, half hour missed) | `.ci/run` |
-| Synthesized instance, ideal clock | synthesized and timed | setup +886.8 ps (WC), hold -1.0 ps (BC, a known issue), 483,093 cells | `make synth` |
-| Gate-level netlist | stream test passes, controls known after reset | both pass on the netlist of revision 64d6e14, which holds the final RTL | `make gls` |
-| Layout, unit by unit | routed, no DRC, slack at least 0 at WC and BC | 14 units meet them at the current port budgets, the others are not laid out again (known issue), figures in syn/README.rst | `make pnr BLOCK=<unit>` |
+| CI run time | about 30 minutes, at most 40 with 4 jobs on 8 cores | 66 min with 2 jobs beside two layouts, not timed idle or with 4 jobs (40 minutes not shown met, half hour missed) | `.ci/run` |
+| Synthesized instance, ideal clock | synthesized and timed | setup +886.8 ps (WC), hold +1.3 ps (BC), 482,656 cells | `make synth` |
+| Gate-level netlist | stream test passes, controls known after reset | both pass on the netlist of revision 4afd52a, whose RTL is the current one | `make gls` |
+| Layout, unit by unit | routed, no DRC, slack at least 0 at WC and BC | every unit meets them at the current port budgets, figures in syn/README.rst | `make pnr BLOCK=<unit>` |
 | Histogram cases against the model | every case of the test plan | all 16 pass, and `hist_register_map` | `make coverage` (`test_top_hist`) |
 | Frozen bank after every swap | equal to the model, bins summing to the event count | equal and summing in every test that swaps | `make coverage` |
 | Histograms of the 1,000-event run | read back at its end, equal to the model | equal, the frozen event count equal to `EVENTS`, every histogram summing to it | `make coverage` (`jet_full_occupancy_1000`) |
@@ -112,19 +112,18 @@ on the coverage models, so the test figures name `make coverage`.
 ## Misses and known issues
 
 The list holds the targets missed or met in part and the known weaknesses.
-None of them corrupts data or hangs the block.
+None of them hangs the block. Two of them lose or corrupt data, both only
+when a reset meets a transfer at one clock edge (the exchange and trace items).
 
-- Lint, test and elaboration take more than the ten minutes aimed at (40 min 41 s of pytest beside the fault runs and a layout), and CI took 63 min 34 s beside a layout. It was not timed on an idle machine, so its 40 minutes are not shown met, and the half hour aimed at is missed.
+- Lint, test and elaboration take more than the ten minutes aimed at (64 min of pytest with 2 jobs beside the fault runs, the proofs and two layouts), and CI took 66 min with 2 jobs beside two layouts. It was not timed on an idle machine or with 4 jobs, so its 40 minutes are not shown met, and the half hour aimed at is missed.
 - CI was not timed on two cores.
-- Paths between units are timed only against the SDC budgets.
-- `make synth` misses hold by 1.0 ps at BC, from the capture unit's unreset write address flop to a link buffer's register file, whose one timing view asks 50 ps of hold. The units' layouts meet the path through their port budgets.
-- Only 14 units are laid out at the current port budgets, which hold unit outputs 62 ps past the neighbour edge. The register block and the arbiter were ended by the kernel for lack of memory, the link receiver stops at its hold buffer cap, and nine more units were not laid out again, so hold between them is not signed off.
+- Paths between units are timed only against the SDC budgets, and the unit ports and the instance ports are timed from different clock edges (a neighbour clock 125 ps late, and the clock pin of a flop of the instance), which agree only where that flop's tree is 125 ps deep.
 - An exchange event cut by a reset that falls in the sampling window of its last send edge can lose its last object without a flag.
 - A trace or frame word whose write edge meets the fall of `rst_ni` may be written in part.
-- Some units of the earlier port budgets hold by less than 4 ps at BC after routing, and the register-file macros have one typical timing view, so their paths are not timed at the real corners.
+- The jet chain and the register block hold by only +2.8 and +3.4 ps at BC after routing, and the register-file macros have one typical timing view, so their paths are not timed at the real corners.
 - `make pnr` does not check that the extracted network of a net reaches every pin of that net.
 - The cone slice and the region store are over the architecture's per-unit budget of about 30,000 cells.
-- The jet chain (27,386 cells), jet sums (8,443) and tau units (12,920, 18,408 and 10,041) are over the architecture's budgets.
+- The jet chain (28,259 cells), jet sums (9,038) and tau units (13,860, 19,373 and 10,719) are over the architecture's budgets.
 - The exchange tracks take two more 64x64 register files.
 - The jet sums unit iterates its CORDIC in one stage, not pipelined.
 - The two-ended store is proved at a capacity of 4 only, and `tau_bmc` is bounded at depth 30.
@@ -132,7 +131,6 @@ None of them corrupts data or hangs the block.
 - A waiting swap can be held off by records 9 cycles apart, which the unit allows and the instance never gives (48 cycles).
 - A saturated histogram value (255) is tested in the `gpf_hist` unit test only.
 - Fault M137 (a reset value of the capture unit's trace bank) is equivalent by reasoning but neither killed nor proved by eqy. It is not waived and is kept out of the failure count as a known issue.
-- The arbiter, weight unit, packer, jet chain, jet sums and both tau chains carry the capture bit in flops and were not laid out again, so their layout figures are of the RTL before the capture.
 - The capture proof runs at two links and 16-word buffers with the region store, framers and register block as its environment, and leaves the trace's bank and word and the late-beat bit to simulation.
 
 ## Running
