@@ -1896,12 +1896,13 @@ are in the layout notes with their revisions.
    * - CI run time
      - About 30 minutes, about 10 for lint, test and elaboration, and at most
        40 minutes with 4 jobs on 8 cores
-     - 66 min (3,957 s) with ``JOBS=2`` on a clean clone with an empty HOME,
-       at revision 0415d42, beside two layouts of three and four threads for
-       the whole run. ``make coverage`` took 64 min 7 s of pytest for 822
-       tests, with ``make mutants`` (1 job) and ``make formal`` (2 jobs)
-       beside it, and ``tau_bmc`` took 53 min 15 s. No run was made on an
-       idle machine or with 4 jobs, so the 40 minutes are not shown met.
+     - 49 min 10 s (2,950 s) with the default ``JOBS=4`` on a clean clone
+       with an empty HOME on an idle 8-core machine, at revision 3d3a542.
+       ``make coverage`` took 29 min 21 s of pytest for 822 tests, with
+       ``make mutants`` (3 jobs) and ``make formal`` (2 jobs) beside it, and
+       ``tau_bmc`` took 38 min 39 s. With ``JOBS=2`` beside two layouts, at
+       revision 0415d42 with the same tests and RTL, it took 66 min. Both
+       miss the 40 minutes.
      - ``.ci/run``
    * - Synthesis, gate-level netlist and layouts
      - As in the layout notes

@@ -90,7 +90,7 @@ on the coverage models, so the test figures name `make coverage`.
 | Exchange output reset crossing | no flop cleared by `rst_ni` feeds the output group | none in `gpf_top` | `make elab` |
 | Line and branch coverage | 90% per RTL file, 95% for the instance | 100% line in every file, instance 99.83% branch | `make coverage` |
 | Functional cover points | every point of the test plan | 221 of 221 | `make coverage` |
-| CI run time | about 30 minutes, at most 40 with 4 jobs on 8 cores | 66 min with 2 jobs beside two layouts, not timed idle or with 4 jobs (40 minutes not shown met, half hour missed) | `.ci/run` |
+| CI run time | about 30 minutes, at most 40 with 4 jobs on 8 cores | 49 min 10 s with 4 jobs on an idle 8-core machine, 66 min with 2 jobs beside two layouts (both missed) | `.ci/run` |
 | Synthesized instance, ideal clock | synthesized and timed | setup +886.8 ps (WC), hold +1.3 ps (BC), 482,656 cells | `make synth` |
 | Gate-level netlist | stream test passes, controls known after reset | both pass on the netlist of revision 4afd52a, whose RTL is the current one | `make gls` |
 | Layout, unit by unit | routed, no DRC, slack at least 0 at WC and BC | every unit meets them at the current port budgets, figures in syn/README.rst | `make pnr BLOCK=<unit>` |
@@ -115,7 +115,7 @@ The list holds the targets missed or met in part and the known weaknesses.
 None of them hangs the block. Two of them lose or corrupt data, both only
 when a reset meets a transfer at one clock edge (the exchange and trace items).
 
-- Lint, test and elaboration take more than the ten minutes aimed at (64 min of pytest with 2 jobs beside the fault runs, the proofs and two layouts), and CI took 66 min with 2 jobs beside two layouts. It was not timed on an idle machine or with 4 jobs, so its 40 minutes are not shown met, and the half hour aimed at is missed.
+- Lint, test and elaboration take more than the ten minutes aimed at (29 min 21 s of pytest with 4 jobs on an idle machine, beside the fault runs and the proofs), and CI took 49 min 10 s there, so both the half hour and the 40 minutes aimed at are missed. The longest proof, `tau_bmc`, took 38 min 39 s of it.
 - CI was not timed on two cores.
 - Paths between units are timed only against the SDC budgets, and the unit ports and the instance ports are timed from different clock edges (a neighbour clock 125 ps late, and the clock pin of a flop of the instance), which agree only where that flop's tree is 125 ps deep.
 - An exchange event cut by a reset that falls in the sampling window of its last send edge can lose its last object without a flag.
