@@ -146,7 +146,9 @@ module gpf_cadence
   assign start         = (at_phase0 && !lose) || confirm;
   assign commit_take_o = start && commit_pending_i;  // combinational, needed in event cycle -1
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Cleared at a clock edge, not at once, because the lock reaches the link
+  // buffer writes within two flop stages.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       locked_q      <= 1'b0;
       early_q       <= 1'b0;
@@ -212,29 +214,37 @@ module gpf_cadence
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      age_q          <= {2{AgeIdle}};
-      evt_start_o    <= 1'b0;
-      window_o       <= 1'b0;
-      late_o         <= 1'b0;
-      window_end_o   <= 1'b0;
-      settle_o       <= 1'b0;
-      close_o        <= 1'b0;
-      close_parity_o <= 1'b0;
-      swap_o         <= 1'b0;
-      swap_parity_o  <= 1'b0;
-      lock_lost_o    <= 1'b0;
+      age_q         <= {2{AgeIdle}};
+      window_o      <= 1'b0;
+      late_o        <= 1'b0;
+      window_end_o  <= 1'b0;
+      settle_o      <= 1'b0;
+      swap_o        <= 1'b0;
+      swap_parity_o <= 1'b0;
+      lock_lost_o   <= 1'b0;
     end else begin
       age_q <= age_d;
-      evt_start_o <= start;
       window_o <= latest_age_d < AgeW'(HeaderWindow);
       late_o <= (latest_age_d >= AgeW'(HeaderWindow)) && (latest_age_d < AgeW'(CadenceCycles));
       window_end_o <= latest_age_d == AgeW'(WindowEndCycle);
       settle_o <= latest_age_d == AgeW'(SettleCycle);
-      close_o <= (age_d[0] == AgeW'(CloseCycle)) || (age_d[1] == AgeW'(CloseCycle));
-      close_parity_o <= age_d[1] == AgeW'(CloseCycle);
       swap_o <= (age_d[0] == AgeW'(SwapCycle)) || (age_d[1] == AgeW'(SwapCycle));
       swap_parity_o <= age_d[1] == AgeW'(SwapCycle);
       lock_lost_o <= lose;
+    end
+  end
+
+  // Cleared at a clock edge, not at once, because these strobes reach the
+  // exchange output group and the link buffer writes within two flop stages.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      evt_start_o    <= 1'b0;
+      close_o        <= 1'b0;
+      close_parity_o <= 1'b0;
+    end else begin
+      evt_start_o    <= start;
+      close_o        <= (age_d[0] == AgeW'(CloseCycle)) || (age_d[1] == AgeW'(CloseCycle));
+      close_parity_o <= age_d[1] == AgeW'(CloseCycle);
     end
   end
 

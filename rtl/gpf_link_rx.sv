@@ -58,14 +58,23 @@ module gpf_link_rx
       stage_a_valid_q <= 1'b0;
       stage_a_user_q  <= 1'b0;
       stage_a_last_q  <= 1'b0;
-      stage_b_valid_q <= 1'b0;
-      stage_b_user_q  <= 1'b0;
-      stage_b_last_q  <= 1'b0;
     end else begin
       ready_q         <= 1'b1;
       stage_a_valid_q <= tvalid_i && ready_q;
       stage_a_user_q  <= tuser_i;
       stage_a_last_q  <= tlast_i;
+    end
+  end
+
+  // Stage B, the open event and hdr_accept_o are cleared at a clock edge, not
+  // at once, because they reach the exchange output group and the link buffer
+  // flags within two flop stages, and those must not change between edges.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stage_b_valid_q <= 1'b0;
+      stage_b_user_q  <= 1'b0;
+      stage_b_last_q  <= 1'b0;
+    end else begin
       stage_b_valid_q <= stage_a_valid_q;
       stage_b_user_q  <= stage_a_user_q;
       stage_b_last_q  <= stage_a_last_q;
@@ -146,7 +155,7 @@ module gpf_link_rx
   assign incomplete = (AnnounceW'(beat_q) + 1'b1) < announced;
   assign discard    = refuse || (object && !open_live);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       open_q        <= 1'b0;
       open_parity_q <= 1'b0;
@@ -217,19 +226,22 @@ module gpf_link_rx
       flags_q          <= '0;
       truncated_held_q <= 1'b0;
       cnt_o            <= '0;
-      hdr_accept_o     <= 1'b0;
     end else begin
       flags_q          <= flags_base | flags_set;
       truncated_held_q <= flags_fresh[1].truncated && flags_fresh[0].truncated;
       cnt_o            <= cnt_d;
-      hdr_accept_o     <= accept;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) hdr_accept_o <= 1'b0;
+    else hdr_accept_o <= accept;
+  end
+
   // OBJECT REGISTER
-  // No reset, because the object feeds the exchange output register, which
-  // must not see rst_ni between clock edges. In reset kept and open_parity_q
-  // are low, so the register is clear from the second edge after rst_ni falls.
+  // No reset, because the object feeds the exchange output register. The
+  // state that forms kept is cleared at the first or second edge after rst_ni
+  // falls, so the register is clear from the third.
   always_ff @(posedge clk_i) begin
     obj_valid_o  <= kept;
     obj_vertex_o <= HasVertex && kept && (beat_q == '0);

@@ -38,7 +38,10 @@ module gpf_regionizer
   // EVENT CONTEXT
   logic commit_q;  // latest started event carries the token
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The commit flag and the geometry load state below are cleared at a clock
+  // edge, not at once, because they reach the exchange output group through
+  // the loaded geometry within two flop stages.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       commit_q <= 1'b0;
     end else if (evt_start_i) begin
@@ -54,7 +57,7 @@ module gpf_regionizer
   logic [NumLinks-1:0] hdr_seen_q;
   logic [NumLinks-1:0] geometry_load;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       settle_q   <= 1'b0;
       hdr_seen_q <= '0;

@@ -31,10 +31,11 @@ module gpf_regionizer_send
 
   // RESET
   // Every flop that feeds the output register is reset from the synchronizer
-  // or not at all, so that none of them changes between clock edges when
-  // rst_ni falls. The object inputs must come from such flops too. live_q
-  // takes rst_ni at every edge and clears the active bit, and with it the
-  // whole group, one edge later.
+  // or not at all, and the flops in front of those, here and in the units
+  // that drive the object inputs, are cleared at a clock edge, so that
+  // nothing the group takes at the first two edges after rst_ni falls has
+  // changed between edges. live_q takes rst_ni at every edge and clears the
+  // active bit, and with it the whole group, one edge later.
   logic sync_rst_n;
   logic live_q;
 
@@ -52,9 +53,7 @@ module gpf_regionizer_send
 
   // EVENT STATE
   // Event cycles 1 to 40 at the locate inputs are port phases 0 to 39. The
-  // crossing number follows the context while the window is closed, so that
-  // its load does not depend on evt_start_i, which rst_ni can clear close to
-  // an edge.
+  // crossing number follows the context while the window is closed.
   logic              window_q;
   logic [CycleW-1:0] cycle_q;
   logic              parity_q;

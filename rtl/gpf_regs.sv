@@ -412,7 +412,10 @@ module gpf_regs
   assign jet_cfg_d = (write_ok && shadow) ? jet_cfg_written : jet_cfg_q;
   assign tau_cfg_d = (write_ok && shadow) ? tau_cfg_written : tau_cfg_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The settings and commit_now_q are cleared at a clock edge, not at once,
+  // because the geometry and the send enable reach the exchange output group
+  // within two flop stages.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       cfg_q <= cfg_default();
       pup_cfg_q <= pup_cfg_default();
@@ -473,14 +476,17 @@ module gpf_regs
     if (!rst_ni) begin
       pending_q <= 1'b0;
       busy_q <= 1'b0;
-      commit_now_q <= 1'b0;
       in_flight_q <= '0;
     end else begin
       pending_q <= pending_d;
       busy_q <= busy_d;
-      commit_now_q <= commit_now_d;
       in_flight_q <= in_flight_d;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) commit_now_q <= 1'b0;
+    else commit_now_q <= commit_now_d;
   end
 
   assign commit_pending_o = pending_q;
@@ -578,16 +584,33 @@ module gpf_regs
   `GPF_ASSERT(ErrorOnlyInAccess, !pslverr_o || (psel_i && penable_i && pready_o))
   `GPF_ASSERT(GuardedWriteRefused, !(access && pwrite_i && guarded && busy_q) || pslverr_o)
 
+`ifndef SYNTHESIS
+  // The settings change only by a write or at an edge at which rst_ni is low.
+  logic reset_q;
+  logic shadow_open_q;
+  logic settings_at_reset;
+
+  always_ff @(posedge clk_i) begin
+    reset_q       <= !rst_ni;
+    shadow_open_q <= !rst_ni || (write_ok && shadow);
+  end
+
+  assign settings_at_reset = {cfg_q, pup_cfg_q, halo_cfg_q, jet_cfg_q, tau_cfg_q} == {
+    cfg_default(), pup_cfg_default(), halo_cfg_default(), jet_cfg_default(), tau_cfg_default()
+  };
+`endif
+
   `GPF_ASSERT(ShadowHeldWhileBusy, !$past(busy_q) || cfg_q == $past(cfg_q))
-  `GPF_ASSERT(ShadowOnlyByWrite, $past(write_ok && shadow) || cfg_q == $past(cfg_q))
+  `GPF_ASSERT(ShadowOnlyByWrite, shadow_open_q || cfg_q == $past(cfg_q))
   `GPF_ASSERT(PupShadowHeldWhileBusy, !$past(busy_q) || pup_cfg_q == $past(pup_cfg_q))
-  `GPF_ASSERT(PupShadowOnlyByWrite, $past(write_ok && shadow) || pup_cfg_q == $past(pup_cfg_q))
+  `GPF_ASSERT(PupShadowOnlyByWrite, shadow_open_q || pup_cfg_q == $past(pup_cfg_q))
   `GPF_ASSERT(HaloShadowHeldWhileBusy, !$past(busy_q) || halo_cfg_q == $past(halo_cfg_q))
-  `GPF_ASSERT(HaloShadowOnlyByWrite, $past(write_ok && shadow) || halo_cfg_q == $past(halo_cfg_q))
+  `GPF_ASSERT(HaloShadowOnlyByWrite, shadow_open_q || halo_cfg_q == $past(halo_cfg_q))
   `GPF_ASSERT(JetShadowHeldWhileBusy, !$past(busy_q) || jet_cfg_q == $past(jet_cfg_q))
-  `GPF_ASSERT(JetShadowOnlyByWrite, $past(write_ok && shadow) || jet_cfg_q == $past(jet_cfg_q))
+  `GPF_ASSERT(JetShadowOnlyByWrite, shadow_open_q || jet_cfg_q == $past(jet_cfg_q))
   `GPF_ASSERT(TauShadowHeldWhileBusy, !$past(busy_q) || tau_cfg_q == $past(tau_cfg_q))
-  `GPF_ASSERT(TauShadowOnlyByWrite, $past(write_ok && shadow) || tau_cfg_q == $past(tau_cfg_q))
+  `GPF_ASSERT(TauShadowOnlyByWrite, shadow_open_q || tau_cfg_q == $past(tau_cfg_q))
+  `GPF_ASSERT(SettingsReset, !reset_q || settings_at_reset)
   `GPF_ASSERT(PendingImpliesBusy, !pending_q || busy_q)
   `GPF_ASSERT(CommitSetsBusy, !$past(commit_write) || (pending_q && busy_q))
   `GPF_ASSERT(PendingHeld, !$past(pending_q) || pending_q || $past(commit_take_i) || commit_now_o)

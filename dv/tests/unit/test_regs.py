@@ -1007,6 +1007,7 @@ class Scoreboard:
 
     async def run(self):
         d, m = self.dut, self.model
+        reset_run = 0
         while True:
             await FallingEdge(d.clk_i)
             await ReadOnly()
@@ -1014,21 +1015,28 @@ class Scoreboard:
             if not value_of(d.rst_ni):
                 m.reset()
                 self.stats["reset_cycles"] += 1
+                reset_run += 1
                 self.expect("pready_o in reset", value_of(d.pready_o), 0)
                 self.expect("commit_pending_o in reset", value_of(d.commit_pending_o), 0)
-                self.expect("commit_now_o in reset", value_of(d.commit_now_o), 0)
-                self.expect("cfg_o in reset", value_of(d.cfg_o), self.default_cfg)
-                self.expect("pup_cfg_o in reset", value_of(d.pup_cfg_o), self.default_pup_cfg)
-                self.expect("halo_cfg_o in reset", value_of(d.halo_cfg_o), self.default_halo_cfg)
-                self.expect("jet_cfg_o in reset", value_of(d.jet_cfg_o), self.default_jet_cfg)
-                self.expect("tau_cfg_o in reset", value_of(d.tau_cfg_o), self.default_tau_cfg)
                 self.expect("hist_swap_o in reset", value_of(d.hist_swap_o), 0)
                 self.expect("hist_widths_o in reset", value_of(d.hist_widths_o), HIST_WIDTHS_RESET)
                 self.expect("hist_read_o in reset", value_of(d.hist_read_o), 0)
-                self.expect("spy_ctrl_o in reset", value_of(d.spy_ctrl_o), self.default_spy_ctrl)
                 access = unpack_fields(value_of(d.spy_access_o), SPY_ACCESS_LAYOUT)
-                self.expect("spy_access_o pulses in reset", access["read"] | access["write"], 0)
+                self.expect("spy_access_o write pulse in reset", access["write"], 0)
+
+                # Cleared at the first rising edge with rst_ni low, which lies
+                # before the second sample of a reset.
+                if reset_run >= 2:
+                    self.expect("commit_now_o in reset", value_of(d.commit_now_o), 0)
+                    self.expect("cfg_o in reset", value_of(d.cfg_o), self.default_cfg)
+                    self.expect("pup_cfg_o in reset", value_of(d.pup_cfg_o), self.default_pup_cfg)
+                    self.expect("halo_cfg_o in reset", value_of(d.halo_cfg_o), self.default_halo_cfg)
+                    self.expect("jet_cfg_o in reset", value_of(d.jet_cfg_o), self.default_jet_cfg)
+                    self.expect("tau_cfg_o in reset", value_of(d.tau_cfg_o), self.default_tau_cfg)
+                    self.expect("spy_ctrl_o in reset", value_of(d.spy_ctrl_o), self.default_spy_ctrl)
+                    self.expect("spy_access_o read pulse in reset", access["read"], 0)
                 continue
+            reset_run = 0
 
             s = self.sample()
             ready = m.ready(s)
