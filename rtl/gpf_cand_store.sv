@@ -68,7 +68,9 @@ module gpf_cand_store
   // OUTPUT REGISTER
   // A cycle without a read gives an idle word, which the frame uses for
   // slots past the emitted count.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Cleared at a clock edge, not at once, because the word reaches the capture
+  // frame buffers within two flop stages.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       read_q      <= 1'b0;
       read_lane_q <= 1'b0;

@@ -62,7 +62,9 @@ module gpf_frame_buffer #(
   assign body_word = seq_q && !seq_end;
   assign trailer   = {~crc_step32(crc_q, trailer_low_i), trailer_low_i};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Cleared at a clock edge, not at once, because the sequence and the backlog
+  // reach the capture frame buffers through the formed word within two flop stages.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       seq_q          <= 1'b0;
       word_q         <= '0;
@@ -236,7 +238,7 @@ module gpf_frame_buffer #(
   assign tlast_o  = out_last_q;
 
   // BACKLOG
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       backlog_q <= '0;
     end else begin

@@ -86,7 +86,10 @@ module gpf_framer
 
   assign decide = decide_pending_q && decide_delay_q == '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Cleared at a clock edge, not at once, because the descriptor, the flag queue,
+  // the trailer counts and the capture tap reach the capture frame buffers within
+  // two flop stages.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       desc_q           <= '0;
       kept_q           <= '0;
@@ -146,7 +149,7 @@ module gpf_framer
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       flag_queue_q  <= '0;
       flag_count_q  <= '0;
@@ -220,7 +223,7 @@ module gpf_framer
 
   // The trailer counts are taken at the decision, because the next drain
   // overwrites truncated_q before the trailer.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       frame_truncated_q  <= '0;
       frame_suppressed_q <= '0;
@@ -336,7 +339,7 @@ module gpf_framer
 
   assign form_capture = decide ? desc_q.capture : frame_capture_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       spy_q           <= '0;
       frame_capture_q <= 1'b0;

@@ -112,7 +112,8 @@ module gpf_jet_framer
   // CAPTURE TAP
   spy_frame_t spy_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Cleared at a clock edge, not at once, because it drives a capture frame buffer.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       spy_q <= '0;
     end else begin

@@ -428,7 +428,9 @@ module gpf_jet_sums
     mht_word.mht_x    = mht_x_q;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Cleared at a clock edge, not at once, because the frame record and word reach
+  // the capture frame buffers within two flop stages.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       frame_start_o <= 1'b0;
       frame_evt_o   <= '0;

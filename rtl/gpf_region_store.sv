@@ -631,7 +631,9 @@ module gpf_region_store
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Cleared at a clock edge, not at once, because the capture mark reaches the
+  // capture frame buffer writes within two flop stages.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       mark_q <= '0;
     end else begin

@@ -277,7 +277,9 @@ module gpf_regs_spy
   assign arm_d  = write_ok_i & ctrl_select & arm_written & !abort_written;
   assign stop_d = write_ok_i & ctrl_select & abort_written;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Cleared at a clock edge, not at once, because these registers reach the
+  // capture buffer writes within two flop stages.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       mode_q <= SpyModeNext;
       capture_bx_q <= '0;
@@ -354,9 +356,10 @@ module gpf_regs_spy
           flags: flags_q
       };
 
-  // Only the read pulse is reset. An accepted write must still reach the
-  // buffers, which keep their words, when reset falls right after its access.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Only the read pulse is reset, at a clock edge as the registers above. An
+  // accepted write must still reach the buffers, which keep their words, when
+  // reset falls right after its access.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) read_q <= 1'b0;
     else read_q <= access_d.read;
   end

@@ -81,6 +81,8 @@ module gpf_spy
   assign unused_ctx = ^{evt_ctx_i.set, evt_ctx_i.commit};
 
   // CAPTURE STATE
+  // The capture, trace, playback and access state is cleared at a clock edge,
+  // not at once, because it reaches the buffer writes within two flop stages.
   logic                        armed_q;
   logic                        live_q;  // armed in an event mode
   logic                        marked_q;
@@ -126,7 +128,7 @@ module gpf_spy
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       age_q       <= '1;
       late_seen_q <= '0;
@@ -185,7 +187,7 @@ module gpf_spy
     if (immediate_end || mark || abort) trace_on_d = 1'b0;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       lead_q         <= '0;
       trace_on_q     <= 1'b0;
@@ -201,7 +203,7 @@ module gpf_spy
   end
 
   // CAPTURE STATUS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       armed_q       <= 1'b0;
       live_q        <= 1'b0;
@@ -333,7 +335,7 @@ module gpf_spy
 
   assign play_read_d = play || (play_read_q && read_word_q[OffsetW-1:0] != LastOffset);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       enable_q          <= 1'b0;
       event_next_bx_q   <= '0;
@@ -411,7 +413,7 @@ module gpf_spy
   assign held_write  = access_i.write && access_link && !access_i.half;
   assign word_write  = access_i.write && access_link && access_i.half;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       apb_read_q     <= '0;
       trace_write_q  <= 1'b0;

@@ -148,7 +148,9 @@ module gpf_tau_framer
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Cleared at a clock edge, not at once, because the isolated counts, the event
+  // record and the capture tap reach the capture frame buffers within two flop stages.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       isolated_count_q <= '0;
     end else if (word_write_q) begin
@@ -165,7 +167,7 @@ module gpf_tau_framer
 
   assign decide = strobe_q[DecisionDelay-1];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       evt_q       <= '0;
       read_bank_q <= 1'b0;
@@ -262,7 +264,7 @@ module gpf_tau_framer
   // CAPTURE TAP
   spy_frame_t spy_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       spy_q <= '0;
     end else begin
