@@ -17,15 +17,15 @@ if ! yosys -q -l "$log" -c scripts/elab.tcl; then
 fi
 echo "elab passed: no latch, combinational loop, undriven or multiply driven net in $GPF_TOP (log: $log)"
 
-# EXCHANGE OUTPUT RESET CROSSING
+# RESET CROSSINGS
 if [[ $GPF_TOP != gpf_top ]]; then
-  echo "elab: exchange output reset check skipped, it needs TOP=gpf_top"
+  echo "elab: reset crossing check skipped, it needs TOP=gpf_top"
   exit 0
 fi
-log=build/elab/halo_reset.log
-if ! yosys -q -l "$log" -c scripts/halo_reset.tcl; then
-  sed -n '/Flops under rst_ni/,/^ERROR/p' "$log" | head -60 >&2
-  echo "elab FAILED: no exchange output group found, or a flop cleared by rst_ni feeds it (log: $log)" >&2
+log=build/elab/reset_crossing.log
+if ! yosys -q -l "$log" -c scripts/reset_crossing.tcl; then
+  sed -n '/flops cleared by rst_ni/,/^ERROR/p' "$log" | head -60 >&2
+  echo "elab FAILED: a flop cleared by rst_ni, or rst_ni itself, lies within two flop stages of the exchange output group or a capture buffer (log: $log)" >&2
   exit 1
 fi
-echo "elab passed: no flop cleared by rst_ni feeds the exchange output group (log: $log)"
+echo "elab passed: no flop cleared by rst_ni within two flop stages of the exchange output group or a capture buffer (log: $log)"
