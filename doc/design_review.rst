@@ -246,8 +246,8 @@ the instance leave 10% for each wire crossing, and ``rst_ni`` has recovery and
 removal checks from the resizer on and in the final timing, with no false path
 or disabled arc anywhere in the flow. (The exchange later added one false path
 to the timing of ``make synth`` before placement, from ``rst_ni``, whose
-unbuffered net feeds the reset synchronizer's data pin. The layout notes give
-its reason.) No block input was found that cannot
+unbuffered net also feeds data pins of flops. The layout notes give its
+reason.) No block input was found that cannot
 reach its flops within its budget. ``gpf_pf_arbiter`` and ``gpf_regionizer``
 were timed only after global placement, before the resizer buffers their
 high-fanout nets. Since then every unit has been laid out on its own, and no
@@ -474,17 +474,40 @@ halo tests (``test_top_halo``) and of the three-instance ring
        receivers, each at its own time and with no timing check. A lane can
        be taken valid with part of its word cleared. The neighbour sees a
        whole 40-cycle event, raises no flag and stores the corrupt object.
+
+       Or ``rst_ni`` falls inside the setup and hold window of the edge that
+       ends cycle ``P + 41``, while an object taken at phase 39 is due on the
+       group in ``P + 43``. ``live_q`` can still take ``rst_ni`` high while
+       the receiver's ``obj_valid_o`` already takes the cleared ``kept``,
+       formed from ``stage_b_valid_q``, ``open_q``, ``count_q`` and
+       ``beat_q``, which were all cleared at once. The group carries 40
+       active cycles without the object and the neighbour raises no flag.
+       The same clear can add a beat past the announced count.
      - high
-     - No flop in front of the output register is cleared by ``rst_ni``. The
-       send tap and the first-stage geometry are reset through synchronizers,
-       the receivers' object register has no reset, and a flop that samples
-       ``rst_ni`` clears the active bit, and with it the group, one edge
-       later. The group is low from the third edge after ``rst_ni`` falls and
-       carries only whole objects before that.
-     - ``make elab`` (``scripts/halo_reset.tcl``: no flop that feeds the
-       output group of ``gpf_top`` is cleared by ``rst_ni``), with
-       ``test_top_halo`` ``halo_reset_mid_traffic`` and ``test_top_ring``
-       ``ring_neighbour_reset_mid_event`` for the edges at which the group
+     - No flop of the two stages in front of the output register is cleared
+       by ``rst_ni`` at once. The send tap and the first-stage geometry are
+       reset through synchronizers and the receivers' object register has no
+       reset. The receivers' stage B, open event and ``hdr_accept_o``, the
+       cadence's ``evt_start_o``, ``close_o`` and ``close_parity_o``, the
+       regionizer's ``commit_q``, ``settle_q`` and ``hdr_seen_q``, and the
+       settings and ``commit_now_q`` of the register block take a
+       synchronous clear. A flop that samples ``rst_ni`` clears the active
+       bit, and with it the group, one edge later. The group is low from the
+       third edge after ``rst_ni`` falls and before that carries what would
+       have been sent without the reset.
+     - ``make elab`` (``scripts/reset_crossing.tcl``: no flop of the two
+       stages in front of the output group of ``gpf_top`` is cleared by
+       ``rst_ni`` at once, and exactly one first-stage flop samples
+       ``rst_ni``). On the RTL before the synchronous clears it listed 37
+       second-stage registers of the group (106 flop cells, one per struct
+       field): ``stage_b_valid_q``, ``stage_b_user_q``, ``open_q``,
+       ``open_parity_q``, ``count_q``, ``beat_q`` and ``hdr_accept_o`` of
+       the four link receivers, ``evt_start_o``, ``close_o`` and
+       ``close_parity_o`` of the cadence, ``commit_q``, ``settle_q`` and
+       ``hdr_seen_q`` of the regionizer, and ``cfg_q``, ``halo_cfg_q`` and
+       ``commit_now_q`` of the register block. ``test_top_halo``
+       ``halo_reset_mid_traffic`` and ``test_top_ring``
+       ``ring_neighbour_reset_mid_event`` cover the edges at which the group
        goes low
 
 Seeded-cone jets and missing HT
@@ -677,9 +700,9 @@ Link capture and playback
 
 One reviewer who had no part in the plan worked the capture and playback
 cases through the requirements and the plan, cycle by cycle. The five faults
-found are C1 to C5. The test names are those of the top-level cases
-(``test_top_spy``) and of the unit test of ``gpf_spy`` with its link units
-(``test_spy``).
+found are C1 to C5. C6 was found later, in the reset of the capture buffers.
+The test names are those of the top-level cases (``test_top_spy``) and of the
+unit test of ``gpf_spy`` with its link units (``test_spy``).
 
 .. list-table::
    :header-rows: 1
@@ -753,3 +776,19 @@ found are C1 to C5. The test names are those of the top-level cases
        timer state.
      - ``test_top_spy`` ``capture_immediate_hunting``, ``test_spy``
        ``immediate_capture``
+   * - C6
+     - A trace or frame word whose write edge meets the fall of ``rst_ni``.
+       Its enable is cleared at once (``trace_write_q`` of ``gpf_spy`` for
+       the trace, and for the frames the framers' ``spy_q`` with
+       ``marked_q``, ``busy_q`` and ``aborted_q`` of ``gpf_spy``), so the
+       register file can take part of the word.
+     - high
+     - No flop of the two stages in front of a link or frame buffer register
+       file or a link flag flop is cleared by ``rst_ni`` at once, and the
+       write enables take a synchronous clear, so no trace or frame word is
+       written from the third edge after ``rst_ni`` falls.
+     - ``make elab`` (``scripts/reset_crossing.tcl``). On the RTL before the
+       synchronous clears it listed 16 first-stage registers (28 flop cells)
+       and 91 second-stage registers (211 flop cells) cleared at once in
+       front of the buffers. The check does not follow the clear of the
+       write enables

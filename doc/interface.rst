@@ -559,9 +559,9 @@ nothing of such an event is late.
 
 The output group comes from flops that are cleared synchronously to ``clk_i``,
 because they feed another instance, whose clock edges an asynchronous change
-could fall between. For the same reason no flop in front of them is cleared by
-``rst_ni`` directly, so the group changes only at rising edges of ``clk_i``,
-also when ``rst_ni`` falls.
+could fall between. For the same reason no flop in the two flop stages in
+front of the group is cleared by ``rst_ni`` at once, so the group changes only
+at rising edges of ``clk_i``, also when ``rst_ni`` falls.
 
 Receiving
 ~~~~~~~~~
@@ -666,9 +666,10 @@ rising edges of ``clk_i``:
 
 - At the first edge after ``rst_ni`` falls, the group takes what the instance
   would have sent without the reset.
-- At the second edge it is low, or it carries the active bit and crossing
-  number of the event being sent with whole objects that the links took before
-  ``rst_ni`` fell.
+- At the second edge it is low, or it carries what the instance would have
+  sent there without the reset, which is the active bit and crossing number of
+  the event being sent with whole objects that the links took before ``rst_ni``
+  fell.
 - From the third edge on it is low until the instance sends again.
 
 No word on the group is ever partly cleared. The group cannot be low from the
@@ -1837,7 +1838,7 @@ so a write in cycle ``W`` applies to the cadences whose phase 0 is in cycle
   its own grid with phase 0 in cycle ``C + 4`` and takes the crossing number
   of ``PLAYBACK_BX``. The timer hunts on the played beats as on link beats and
   locks when some link has a header at word 0 and the crossing numbers
-  advance, which needs ``REWRITE``.
+  advance, which with one bank needs ``REWRITE``.
 - Each later cadence takes the crossing number of the one before advanced by
   6. A cadence whose previous cadence was not played, other than the first
   of an unlocked start, takes the crossing number of the latest event whose
@@ -1953,7 +1954,9 @@ Reset disarms the capture, stops playback at once and clears every status
 field. The buffers and their flags keep their content, so playback after
 reset needs a load first, or knowledge of what was loaded before. A trace or
 frame word that is not yet written when ``rst_ni`` falls may or may not be
-written. The word stored by a high-half ``SPY_DATA`` write accepted before
+written, and one whose write edge meets the fall of ``rst_ni`` is written
+whole at its own word or not at all, leaving every other word and flag as it
+was. The word stored by a high-half ``SPY_DATA`` write accepted before
 ``rst_ni`` falls is in the buffer after reset however soon reset follows,
 while the held low half and ``SPY_ADDR`` are cleared. A write whose access
 edge meets the fall of ``rst_ni`` is stored whole at its own word or not at

@@ -1269,15 +1269,17 @@ after its port beat, and the active bit in port cycles ``P + 4`` to
 ``P + 43``. The same object outside those cycles, or of an older event,
 counts as late.
 
-No flop in front of the output register is cleared by ``rst_ni``, so the
-register never samples a net that the reset changes between clock edges. The
-event state of the send tap (window, cycle count, parity, crossing number and
-``send`` enable) is reset through ``gpf_reset_sync``, and the first-stage
-geometry of the four locate units through synchronizers of their own
-(``SyncReset``). The object inputs and ``evt_ctx_i.bx`` must come from flops
-without an asynchronous reset too. The register itself has no reset. A flop
-that takes ``rst_ni`` at every edge (``live_q``) gates the active bit, and
-through it the crossing number and every lane.
+The output register is a cell that must not see ``rst_ni`` change between
+clock edges, so no flop of the two stages in front of it is cleared by
+``rst_ni`` at once (Reset crossings). The event state of the send tap
+(window, cycle count, parity, crossing number and ``send`` enable) is reset
+through ``gpf_reset_sync``, and the first-stage geometry of the four locate
+units through synchronizers of their own (``SyncReset``). The receivers'
+object register has no reset, and the receiver, cadence, regionizer and
+register flops behind it and behind the geometry take a synchronous clear.
+The output register itself has no reset. A flop that takes ``rst_ni`` at
+every edge (``live_q``) gates the active bit, and through it the crossing
+number and every lane.
 
 .. list-table:: Send tap after ``rst_ni`` falls before edge E1
    :header-rows: 1
@@ -1286,14 +1288,15 @@ through it the crossing number and every lane.
      - Flops in front of the output register
      - Output group after the edge
    * - E1
-     - Each single-bit control (``live_q``, the window, the receivers'
-       valid, vertex and parity bits) takes its old or its cleared value.
-       Object words and the crossing number keep their value. A geometry
-       load under way may be taken in part.
+     - ``live_q`` takes the old or the new level of ``rst_ni``. Every other
+       first-stage flop takes what it would take without the reset, from
+       second-stage flops that have held since E0. Each second-stage flop
+       with a synchronous clear takes its old or its cleared value.
      - What would have been sent without the reset
    * - E2
-     - ``live_q`` and the receivers' valid bits are low
-     - Low, or the E1 values: the event being sent with whole objects
+     - ``live_q`` is low. The other first-stage flops can take a mix of old
+       and cleared values
+     - Low, or what would have been sent without the reset
    * - E3
      - As at E2
      - Low
@@ -1301,14 +1304,8 @@ through it the crossing number and every lane.
      - The synchronizers clear the event state and the geometry
      - Low
 
-A geometry taken in part at E1 can only change which whole objects are sent
-at E2. The crossing number follows ``evt_ctx_i.bx`` while the window is closed
-instead of loading at ``evt_start_i``, because ``rst_ni`` can clear
-``evt_start_i`` at E1 and a load enable in flux would mix two crossing numbers.
-``make elab`` runs ``scripts/halo_reset.tcl``, which flattens ``gpf_top``,
-walks back from the flops of the output group through combinational cells to
-the flops that feed them, and fails when one of those is cleared by
-``rst_ni`` or when no group flop is found.
+The crossing number follows ``evt_ctx_i.bx`` while the window is closed
+instead of loading at ``evt_start_i``.
 
 The counts come from flops, ``sent`` and ``late`` in ``gpf_regionizer_send``
 and ``lost`` and ``stored`` in ``gpf_region_store``:
@@ -2040,8 +2037,9 @@ Capture and playback are split into one ``gpf_spy_link`` per link and one
 holds the source mux in front of its receiver. ``gpf_spy`` holds the two frame
 buffers (128x64 each), the capture and playback control and the access port.
 It steers every link unit through ``spy_link_ctrl_t``. Buffer contents and
-flags are payload and have no reset. Every control flop is reset, except
-those of the access write path (see Access port).
+flags are payload and have no reset. Every control flop is reset, most of
+them by a synchronous clear (Reset crossings), except those of the access
+write path (see Access port).
 
 Port cycles count from phase 0 ``P`` of the event (or ``Q`` of the played
 cadence). The receivers hold the port beat of cycle ``T`` in stage A in
@@ -2597,3 +2595,111 @@ Constraints), so logic behind an output flop must fit in that share, which STA
 checks but does not forbid. A check that reads the wrong iteration of a loop
 shows only where a test drives that iteration apart from the first, as
 ``test_assertion_faults`` does for the flag rule of parity 1.
+
+Reset crossings
+---------------
+
+Two kinds of cells sample their inputs at a clock edge and must not see
+``rst_ni`` change between edges:
+
+- the exchange output register (``halo_q`` in ``gpf_regionizer_send``),
+  because it feeds a neighbouring instance,
+- the capture buffers, which are the register files behind ``gpf_ram_1r1w``
+  of the four link buffers (``gpf_spy_link``) and of frame buffers A and B
+  (``gpf_spy``), and the link buffers' flag flops (``flags_q``), because they
+  keep their content through reset and a word must be written whole or not
+  at all.
+
+The first stage in front of such a cell consists of the flops that reach its
+inputs through logic only, and the second stage of the flops that reach a
+first-stage flop through logic only. No flop of either stage is cleared by
+``rst_ni`` at once, and ``rst_ni`` reaches no input of the cells through
+logic only. Let E1 be the first rising edge in whose sampling window
+``rst_ni`` can fall. At E1 a cell takes what the first stage has held since
+E0, and at E2 what the first stage took at E1 from a second stage that has
+held since E0. Both are values from before the reset. From E3 on, flops that
+sampled ``rst_ni`` low at E2 keep the cells quiet, because ``rst_ni`` stays
+low for at least two rising edges:
+
+- The exchange output group is low, because ``live_q``, the one first-stage
+  flop of the group that samples ``rst_ni``, is low from E2.
+- No trace or frame word is written, because the write enables take a
+  synchronous clear at E1 or E2. These are ``trace_write_q`` for the trace
+  and ``marked_q``, ``busy_q`` and ``aborted_q``, which open the frame
+  writes, all in ``gpf_spy``. The link buffer write of a ``SPY_DATA`` access
+  accepted before the reset still lands, because its write path has no reset
+  (Access port).
+
+The flops below take a synchronous clear (``always_ff @(posedge clk_i)``
+with ``if (!rst_ni)``), and so do the ``SPY_ADDR`` and ``SPY_FLAGS`` flops of
+``gpf_regs_spy``. Not all of them lie in the two stages, because a process
+is cleared as a whole. They clear at the first rising edge at which
+``rst_ni`` is low, E1 or E2. Release is unchanged, because ``rst_ni`` is
+released synchronously to ``clk_i``, so at the first edge after the release
+they run as the asynchronously cleared flops do. The reset seen at the ports
+is kept, and link ``tready``, output ``tvalid``, ``pready_o`` and every
+counter still clear at once.
+
+.. list-table:: Flops with a synchronous clear on ``rst_ni``
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Unit
+     - Flops
+   * - ``gpf_link_rx``
+     - Stage B (``stage_b_valid_q``, ``stage_b_user_q``, ``stage_b_last_q``),
+       the open event (``open_q``, ``open_parity_q``, ``count_q``,
+       ``beat_q``, ``have_header_q``) and ``hdr_accept_o``. ``ready_q`` and
+       stage A keep the asynchronous clear
+   * - ``gpf_cadence``
+     - The lock state (``locked_q``, ``early_q``, ``miss_run_q``,
+       ``early_run_q``, ``next_parity_q``, ``next_set_q``), ``evt_start_o``,
+       ``close_o`` and ``close_parity_o``
+   * - ``gpf_regionizer``
+     - ``commit_q``, ``settle_q`` and ``hdr_seen_q``
+   * - ``gpf_regs``
+     - The settings (``cfg_q``, ``pup_cfg_q``, ``halo_cfg_q``, ``jet_cfg_q``,
+       ``tau_cfg_q``) and ``commit_now_q``
+   * - ``gpf_regs_spy``
+     - The capture and playback registers (``mode_q``, ``capture_bx_q``,
+       ``capture_mask_q``, ``play_enable_q``, ``play_bank_q``,
+       ``play_rewrite_q``, ``play_bx_q``, ``arm_q``, ``stop_q``) and
+       ``read_q``
+   * - ``gpf_spy``
+     - The late-beat state, the trace, the capture status, the playback grid
+       and the access state, which is every process but the read return
+       ``read_o``, the discard counts and the checks
+   * - ``gpf_framer``
+     - The descriptor and drain state, the halo flag queue, the trailer
+       counts and the capture tap (``spy_q``, ``frame_capture_q``)
+   * - ``gpf_frame_buffer``
+     - The frame sequence (``seq_q``, ``word_q``, ``write_q``,
+       ``drop_pending_q``, ``crc_q``) and ``backlog_q``
+   * - ``gpf_jet_framer``
+     - The capture tap ``spy_q``
+   * - ``gpf_tau_framer``
+     - The capture tap ``spy_q``, the isolated counts, the event record
+       (``evt_q``, ``read_bank_q``) and the decision strobe ``strobe_q``
+   * - ``gpf_jet_sums``
+     - The frame record and word outputs (``frame_start_o``,
+       ``frame_evt_o``, ``word_o``, ``word_valid_o``)
+   * - ``gpf_cand_store``
+     - The output register (``read_q``, ``read_lane_q``, ``word_q``)
+   * - ``gpf_region_store``
+     - The capture mark ``mark_q``
+
+In a zero-delay simulation these flops hold their value from the fall of
+``rst_ni`` to the next rising edge. Such a simulation cannot show a crossing
+fault, which needs ``rst_ni`` to fall inside a sampling window where flops
+can resolve it differently, so the rule is checked on the structure.
+``make elab`` runs ``scripts/reset_crossing.tcl`` on the flattened
+``gpf_top``. It walks back two flop stages through logic from the group
+flops and from the buffer cells, a whole wire at a time, so a flop that
+drives another bit of a wire in a cone counts too. It fails when a flop of
+either stage is cleared by ``rst_ni`` at once, when ``rst_ni`` reaches the
+cells' inputs through logic only, when a group flop has an asynchronous
+clear or load, when the group has not exactly one first-stage flop that
+samples ``rst_ni``, or when it finds no group flop, an empty stage, not six
+buffer register files or no flag flops. That the write enables stop the
+buffer writes from E3 is left to review, because the check does not follow
+their clear.

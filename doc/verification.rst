@@ -1811,10 +1811,17 @@ are in the layout notes with their revisions.
      - No latch, combinational loop, undriven or multiply driven net
      - None in ``gpf_top``
      - ``make elab``
-   * - Exchange output reset crossing
-     - No flop cleared by ``rst_ni`` feeds the exchange output group
-     - None in ``gpf_top`` (``scripts/halo_reset.tcl``). On the RTL before the
-       mend the check listed 44 such flops
+   * - Reset crossings
+     - No flop in the two stages in front of the exchange output group, the
+       link and frame buffer register files or the link buffer flag flops is
+       cleared by ``rst_ni`` at once, and ``rst_ni`` reaches none of these
+       cells through logic alone. A first-stage flop reaches the cell through
+       logic only, and a second-stage flop reaches a first-stage flop the
+       same way. Exactly one first-stage flop of the group samples ``rst_ni``
+     - None in ``gpf_top`` (``scripts/reset_crossing.tcl``). Before these
+       stages took a synchronous clear, the check listed 37 second-stage
+       registers for the group, and 16 first-stage and 91 second-stage
+       registers for the buffers, counting each RTL variable as one register
      - ``make elab``
    * - Line and branch coverage
      - 90% of lines and branches, every exclusion with a reason (we hold 90%
@@ -1942,21 +1949,6 @@ suite.
        of the instance is made, so no run times a path from one unit's flop
        to another's through both clock trees and the wires between them, nor
        the instance ports through real wires.
-   * - Exchange output after a reset in the last sampling window
-     - When ``rst_ni`` falls within the sampling window of the edge that ends
-       cycle ``P + 41`` of an event being sent, the flop that samples
-       ``rst_ni`` can still read it high while a receiver's valid bit is
-       already cleared. The side then sees 40 cycles of the event without its
-       last object and raises no flag. That flop is a single stage, so it
-       gets one cycle to settle before the output register, and a geometry
-       load under way at the first edge can change which whole objects are
-       sent at the second. Found by reasoning, not by simulation.
-   * - Trace and frame words at the edge where reset falls
-     - The trace and frame-buffer write enables of the capture unit are
-       cleared asynchronously in front of the register files, so a word whose
-       write edge meets the fall of ``rst_ni`` may be written in part, which
-       the specification's "may or may not be written" covers only loosely.
-       Found by review, not by simulation.
    * - ``pstrb_i`` on reads is not checked
      - The AMBA APB protocol asks the requester to drive ``PSTRB`` low on
        reads. The block ignores ``pstrb_i`` on reads, and no assertion checks
@@ -2011,20 +2003,15 @@ suite.
        that the four-band test tells the bands apart, not how well the suite
        catches a drawn fault.
    * - CI run time
-     - The last ``.ci/run`` took 63 min 34 s with ``JOBS=4`` at revision
-       a6b1b20, beside a layout of three threads (Measured results). It was
-       not timed on an idle machine, so the 40 minutes asked for with 4 jobs
-       on 8 cores are not shown met, and the half hour aimed at is missed.
-       The fault runs now run beside the suite. Before the capture, the run
-       took 39 min 6 s on an idle machine. Its pytest session of 23 min 50 s
-       missed the ten minutes aimed at for lint, test and elaboration, and
-       ``tau_bmc`` alone took 33 min 47 s of the run beside it.
-       Earlier, a run of the exchange's final RTL with ``JOBS=2``, held to
-       two cores by ``taskset`` while layouts ran on others, took 47 min 6 s.
-       ``puppi_accuracy`` and the five ``puppi_range_*`` runs take about 19
-       minutes of worker time, and the ring test builds three instances in
-       about 5 minutes. A machine with two cores of its own has not been
-       timed.
+     - A ``.ci/run`` with ``JOBS=4`` on an idle 8-core machine took 49 min
+       10 s at revision 3d3a542.
+       The 40 minutes asked for and the half hour aimed at are therefore
+       missed. The pytest session alone misses the ten minutes aimed at for
+       lint, test and elaboration, and ``tau_bmc`` is the longest job beside
+       it (Measured results). ``puppi_accuracy`` and the five
+       ``puppi_range_*`` runs take about 19 minutes of worker time, and the
+       ring test builds three instances in about 5 minutes. A machine with
+       two cores of its own has not been timed.
    * - Accuracy at a small RMS
      - The accuracy target is claimed over the median and RMS ranges of the
        specification. It is met at the reset PUPPI registers
@@ -2182,10 +2169,22 @@ suite.
      - ``make pnr`` fails on a net with loads but no extracted parasitics and
        on router violations. It does not check that the extracted network of
        a net reaches every pin of that net.
-   * - Exchange output at the first edge of a reset
-     - The specification has the output group low from the first rising edge
-       after ``rst_ni`` falls. The top-level checks require it from the second
-       edge and leave the first one unchecked.
+   * - Exchange output in the first edges of a reset
+     - The specification lets the output group take what the instance would
+       have sent without the reset at the first rising edge after ``rst_ni``
+       falls, and at the second edge either zero or the event being sent with
+       whole objects taken before the fall. From the third edge the group is
+       low. The testbench lowers ``rst_ni`` half a cycle away from the rising
+       edges, and the environment of every top-level test requires the active
+       bit, the crossing number and the lane valid bits to be zero from the
+       value taken at the second edge until ``rst_ni`` rises. The tests
+       therefore accept only the zero choice at the second edge. The value
+       the group holds when ``rst_ni`` falls and the value it takes at the
+       first edge are neither compared with the model nor required to be
+       zero, so the first-edge rule is not checked, and the lane data are
+       not checked in reset. In the ring tests each neighbour of the reset
+       instance is compared with its own model on the group as it arrived,
+       and the cut crossing must be flagged with objects of it stored.
    * - Exchange beats outside every event
      - No test sends lane beats before the first event of a lock or while the
        timer hunts with an enabled side, so the rule of the specification for
@@ -2203,13 +2202,13 @@ suite.
        the model comparison of the counters.
    * - Reset net left out of the synthesis timing
      - ``make synth`` times the netlist before placement, when ``rst_ni``
-       reaches every reset pin on one unbuffered net. Since the exchange's
-       reset synchronizer takes ``rst_ni`` on a data pin, that net would fail
-       setup by about 23 ns there, so the timing before placement has a false
-       path from ``rst_ni``. The path is timed in the layout of
-       ``gpf_regionizer`` once the net is buffered, against the port budget
-       of a unit input, and at the instance it is budgeted like every other
-       path between units.
+       reaches every reset pin on one unbuffered net. Since the reset
+       synchronizers and the flops with a synchronous clear take ``rst_ni``
+       on a data pin, that net would fail setup by tens of ns there, so the
+       timing before placement has a false path from ``rst_ni``. These paths
+       are timed in each unit's layout once the net is buffered, against the
+       port budget of a unit input, and at the instance they are budgeted
+       like every other path between units.
    * - Store slot proof at a small capacity
      - ``store_slots`` proves the slot rule unbounded at a capacity of 4 with
        both banks. At 16 and 24 it passed in one-off runs, and at 32 it was

@@ -135,9 +135,10 @@ if {[info exists ::env(GPF_SPEF)]} {
   puts "OTHER $corner $other [figure [sta::worst_slack -$other]] [figure [sta::total_negative_slack -$other]]"
 } else {
   # Resets are not buffered before placement, so only data pins are timed.
-  # rst_ni also feeds the data pin of the exchange's reset synchronizer, and
-  # on one unbuffered net to every reset pin it would fail by tens of ns. That
-  # path is timed in the regionizer's layout once the net is buffered.
+  # rst_ni also feeds the data pins of the exchange's reset synchronizers and
+  # of the flops with a synchronous clear, and on one unbuffered net to every
+  # reset pin those paths would fail by tens of ns. They are timed in each
+  # unit's layout once the net is buffered.
   set sta_recovery_removal_checks_enabled 0
   set_false_path -from [get_ports -quiet rst_ni]
 }

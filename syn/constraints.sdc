@@ -4,8 +4,9 @@ create_clock -name clk_i -period $clk_period $clk_port
 
 # PORT BUDGETS
 # Block and instance outputs come from flops, apart from the paths with budgets
-# of their own below, so a path that crosses a block edge is cut into three
-# shares of the period:
+# of their own below and the valid bits of obj_o of gpf_halo_rx, an AND of
+# three flops that keeps the default budget. A path that crosses a block edge
+# is therefore cut into three shares of the period:
 #   launching flop to its block pin     20%
 #   wires and buffers between blocks    20%
 #   receiving block logic to its flop   60%

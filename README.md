@@ -87,7 +87,7 @@ on the coverage models, so the test figures name `make coverage`.
 | One-line RTL faults caught | 30 faults, half in control logic, each killed or proved equivalent, at most two waived | 153 faults, 140 killed, 10 equivalent, 2 waived (M14, M31), 1 neither killed nor proved (M137, a known issue) | `make mutants` |
 | Lint | Verilator `-Wall` and slang clean, Verible format | clean on both builds, two waivers with reasons | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
-| Exchange output reset crossing | no flop cleared by `rst_ni` feeds the output group | none in `gpf_top` | `make elab` |
+| Reset crossings | no flop within two flop stages of the exchange output group or a capture buffer cleared by `rst_ni` at once, and no path from `rst_ni` to them through logic alone | none in `gpf_top` | `make elab` |
 | Line and branch coverage | 90% per RTL file, 95% for the instance | 100% line in every file, instance 99.83% branch | `make coverage` |
 | Functional cover points | every point of the test plan | 221 of 221 | `make coverage` |
 | CI run time | about 30 minutes, at most 40 with 4 jobs on 8 cores | 49 min 10 s with 4 jobs on an idle 8-core machine, 66 min with 2 jobs beside two layouts (both missed) | `.ci/run` |
@@ -112,14 +112,11 @@ on the coverage models, so the test figures name `make coverage`.
 ## Misses and known issues
 
 The list holds the targets missed or met in part and the known weaknesses.
-None of them hangs the block. Two of them lose or corrupt data, both only
-when a reset meets a transfer at one clock edge (the exchange and trace items).
+None of them hangs the block or loses or corrupts data.
 
 - Lint, test and elaboration take more than the ten minutes aimed at (29 min 21 s of pytest with 4 jobs on an idle machine, beside the fault runs and the proofs), and CI took 49 min 10 s there, so both the half hour and the 40 minutes aimed at are missed. The longest proof, `tau_bmc`, took 38 min 39 s of it.
 - CI was not timed on two cores.
 - Paths between units are timed only against the SDC budgets, and the unit ports and the instance ports are timed from different clock edges (a neighbour clock 125 ps late, and the clock pin of a flop of the instance), which agree only where that flop's tree is 125 ps deep.
-- An exchange event cut by a reset that falls in the sampling window of its last send edge can lose its last object without a flag.
-- A trace or frame word whose write edge meets the fall of `rst_ni` may be written in part.
 - The jet chain and the register block hold by only +2.8 and +3.4 ps at BC after routing, and the register-file macros have one typical timing view, so their paths are not timed at the real corners.
 - `make pnr` does not check that the extracted network of a net reaches every pin of that net.
 - The cone slice and the region store are over the architecture's per-unit budget of about 30,000 cells.
@@ -146,7 +143,7 @@ make lint coverage elab mutants formal
 | `make lint` | Verilator `-Wall` and slang on the simulation and the synthesis build, then fails on any RTL or testbench SystemVerilog file that `verible-verilog-format` would change |
 | `make test` | Unit, top-level and model tests (cocotb on Verilator, pytest), assertions on |
 | `make coverage` | The same tests once on coverage models, then line, branch and cover-point coverage per unit, failing under target |
-| `make elab` | Yosys reads the whole design and fails on any latch, loop, undriven or multiply driven net, or on a flop cleared by `rst_ni` that feeds the exchange output group |
+| `make elab` | Yosys reads the whole design and fails on any latch, loop, undriven or multiply driven net, or when a flop within two flop stages of the exchange output group or a capture buffer is cleared by `rst_ni` at once, or `rst_ni` reaches them through logic alone |
 | `make mutants` | Applies each one-line fault of `dv/mutants/mutants.tsv` to a copy and runs its test, or proves it equivalent with eqy |
 | `make formal` | SymbiYosys proofs of the sorter, the framer at both tag pairs, the track claim, the register commit, the link receiver, the two-ended store slots, the jet chain, the jet framer, the tau chains, the tau framer, the histogram banks and the capture and playback units |
 | `make synth` | OpenROAD flow synthesis on ASAP7 at 320 MHz, cells per unit and slack at both corners (outside CI) |
