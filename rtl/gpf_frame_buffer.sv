@@ -25,7 +25,8 @@ module gpf_frame_buffer #(
     input  logic                      tready_i,
     output logic                      tlast_o,
 
-    output gpf_pkg::spy_frame_t form_o  // word formed in the cycle, written or dropped
+    input  logic                capture_i,  // the frame belongs to the marked event
+    output gpf_pkg::spy_frame_t spy_o       // its words as formed, written or dropped
 );
 
   import gpf_pkg::WordW;
@@ -106,11 +107,34 @@ module gpf_frame_buffer #(
     else buf_wdata = word_i;
   end
 
-  // FORMED WORD
-  assign form_o.valid   = start_i || seq_q;
-  assign form_o.written = start_i ? write_ok : write_q;
-  assign form_o.index   = start_i ? '0 : gpf_pkg::SpyFrameIndexW'(word_q);
-  assign form_o.word    = buf_wdata;
+  // CAPTURE TAP
+  // Only the valid bit, the capture frame buffer's write enable, is cleared.
+  // A clear of the index or the word could take effect in part at a reset
+  // edge and move or split the word written there.
+  gpf_pkg::spy_frame_t form;
+  gpf_pkg::spy_frame_t spy_d;
+  logic                spy_valid_q;
+  gpf_pkg::spy_frame_t spy_data_q;
+
+  assign form.valid   = start_i || seq_q;
+  assign form.written = start_i ? write_ok : write_q;
+  assign form.index   = start_i ? '0 : gpf_pkg::SpyFrameIndexW'(word_q);
+  assign form.word    = buf_wdata;
+  assign spy_d        = (form.valid && capture_i) ? form : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) spy_valid_q <= 1'b0;
+    else spy_valid_q <= spy_d.valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    spy_data_q <= spy_d;
+  end
+
+  always_comb begin
+    spy_o       = spy_data_q;
+    spy_o.valid = spy_valid_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -306,7 +330,9 @@ module gpf_frame_buffer #(
   `GPF_ASSERT(SequenceWord, !seq_q || (word_q != '0 && word_q <= LastWord))
   `GPF_ASSERT(WriteWhole, !buf_we || start_i == (unwritten_words == '0))
   `GPF_ASSERT(DecideOnFrameEnd, !start_i || unwritten_words == '0)
-  `GPF_ASSERT(FormedIsWritten, buf_we == (form_o.valid && form_o.written))
+  `GPF_ASSERT(FormedIsWritten, buf_we == (form.valid && form.written))
+  `GPF_ASSERT(SpyFrameWhole, !(spy_o.valid && spy_o.index != '0) || ($past(spy_o.valid)
+              && spy_o.index == $past(spy_o.index) + 1'b1))
 
   // Bookkeeping
   `GPF_ASSERT(AddressRange, int'(buf_waddr_q) < BufferWords && int'(buf_raddr_q) < BufferWords)

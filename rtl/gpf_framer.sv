@@ -87,7 +87,7 @@ module gpf_framer
   assign decide = decide_pending_q && decide_delay_q == '0;
 
   // Cleared at a clock edge, not at once, because the descriptor, the flag queue,
-  // the trailer counts and the capture tap reach the capture frame buffers within
+  // the trailer counts and the capture bit reach the capture frame buffers within
   // two flop stages.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -196,7 +196,6 @@ module gpf_framer
   assign word_set_o   = line_set_q[LineStages-1];
 
   // FRAME
-  spy_frame_t                          form;
   logic                                write_ok;
   logic                                dropped;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -235,6 +234,19 @@ module gpf_framer
 
   assign trailer_low = {TrailerTag, 8'h00, 8'(frame_truncated_q), 8'(frame_suppressed_q)};
 
+  // CAPTURE TAP
+  // The capture bit is kept from the decision, because the next descriptor
+  // can replace desc_q while the frame is still being formed.
+  logic frame_capture_q;
+  logic form_capture;
+
+  assign form_capture = decide ? desc_q.capture : frame_capture_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) frame_capture_q <= 1'b0;
+    else if (decide) frame_capture_q <= desc_q.capture;
+  end
+
   gpf_frame_buffer #(
       .FrameWords(FrameWords),
       .HeaderTag (HeaderTag),
@@ -254,7 +266,8 @@ module gpf_framer
       .tvalid_o     (out_tvalid_o),
       .tready_i     (out_tready_i),
       .tlast_o      (out_tlast_o),
-      .form_o       (form)
+      .capture_i    (form_capture),
+      .spy_o        (spy_o)
   );
 
   // FRAME DONE AND COUNTERS
@@ -330,27 +343,6 @@ module gpf_framer
     assign tap_evt_o = '0;
   end
 
-  // CAPTURE TAP
-  // The capture bit is kept from the decision, because the next descriptor
-  // can replace desc_q while the frame is still being formed.
-  spy_frame_t spy_q;
-  logic       frame_capture_q;
-  logic       form_capture;
-
-  assign form_capture = decide ? desc_q.capture : frame_capture_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      spy_q           <= '0;
-      frame_capture_q <= 1'b0;
-    end else begin
-      spy_q <= (form.valid && form_capture) ? form : '0;
-      if (decide) frame_capture_q <= desc_q.capture;
-    end
-  end
-
-  assign spy_o = spy_q;
-
   // CHECKS
 `ifndef SYNTHESIS
   // Reads in flight to the word store
@@ -374,7 +366,5 @@ module gpf_framer
   `GPF_ASSERT(DrainWithinSlots,
               !drain_active_i || drain_first_i || drain_slot_q < SlotCountW'(Slots))
   `GPF_ASSERT(FirstBeforeDecision, !(drain_first_i && decide_pending_q && !decide))
-  `GPF_ASSERT(SpyFrameWhole, !(spy_o.valid && spy_o.index != '0) || ($past(spy_o.valid)
-              && spy_o.index == $past(spy_o.index) + 1'b1))
 
 endmodule

@@ -41,7 +41,6 @@ module gpf_jet_framer
   // FRAME
   // The record is held until the next strobe, so the trailer reads its
   // counts from the port.
-  spy_frame_t                   form;
   logic                         write_ok;
   logic                         dropped;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -86,7 +85,8 @@ module gpf_jet_framer
       .tvalid_o     (jet_tvalid_o),
       .tready_i     (jet_tready_i),
       .tlast_o      (jet_tlast_o),
-      .form_o       (form)
+      .capture_i    (frame_evt_i.tap.capture),
+      .spy_o        (spy_o)
   );
 
   // COUNTERS
@@ -109,25 +109,9 @@ module gpf_jet_framer
 
   assign cnt_o = cnt_q;
 
-  // CAPTURE TAP
-  spy_frame_t spy_q;
-
-  // Cleared at a clock edge, not at once, because it drives a capture frame buffer.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      spy_q <= '0;
-    end else begin
-      spy_q <= (form.valid && frame_evt_i.tap.capture) ? form : '0;
-    end
-  end
-
-  assign spy_o = spy_q;
-
   // CHECKS
   `GPF_ASSERT(WordsOnSchedule, word_valid_i == body_word)
   `GPF_ASSERT(RecordHeld, !(body_word || $past(body_word)) || frame_evt_i == $past(frame_evt_i))
-  `GPF_ASSERT(SpyFrameWhole, !(spy_o.valid && spy_o.index != '0) || ($past(spy_o.valid)
-              && spy_o.index == $past(spy_o.index) + 1'b1))
 `ifndef FORMAL
   `GPF_ASSERT_KNOWN(StartKnown, frame_start_i)
 `endif

@@ -103,7 +103,8 @@ module gpf_spy
   logic                        abort;
   logic                        mark;
   logic                        fire;
-  logic                        frames_open;
+  logic                        frames_open_d;
+  logic                        frames_open_q;  // marked, busy and not aborted
 
   // A stop only counts while BUSY is 1. An abort accessed in the very cycle
   // whose edge ends the capture arrives after the end and is dropped.
@@ -111,7 +112,6 @@ module gpf_spy
   assign abort = ctrl_i.stop && busy_q;
   assign mark = mark_i.valid && live_q && !abort;
   assign fire = timer_q == TimerW'(1);
-  assign frames_open = marked_q && busy_q && !aborted_q;
 
   // LATE BEATS
   // Each parity keeps the age of its latest event and whether an object beat
@@ -202,6 +202,12 @@ module gpf_spy
     end
   end
 
+  // The frame window is one flop, so that at a reset edge the frame writes
+  // see a single enable take its clear, never a mix of marked, busy and
+  // aborted that opens the window.
+  assign frames_open_d = !ctrl_i.arm && !abort && (marked_q || mark) && busy_q && !aborted_q &&
+      !(immediate_end || fire);
+
   // CAPTURE STATUS
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -221,8 +227,10 @@ module gpf_spy
       dropped_q     <= '0;
       timer_q       <= '0;
       captured_q    <= 1'b0;
+      frames_open_q <= 1'b0;
     end else begin
-      captured_q <= 1'b0;
+      captured_q    <= 1'b0;
+      frames_open_q <= frames_open_d;
       if (timer_q != '0) timer_q <= timer_q - 1'b1;
 
       if (ctrl_i.arm) begin
@@ -266,7 +274,7 @@ module gpf_spy
 
       // A frame's last word can meet the abort, and still lands.
       for (int lane = 0; lane < NumSpyLanes; lane++) begin
-        if (frames_open && frame_i[lane].valid &&
+        if (frames_open_q && frame_i[lane].valid &&
             frame_i[lane].index == SpyFrameIndexW'(LaneWords[lane] - 1)) begin
           landed_q[lane]  <= 1'b1;
           dropped_q[lane] <= !frame_i[lane].written;
@@ -495,8 +503,8 @@ module gpf_spy
   logic [   WordW-1:0] frame_rdata_a;
   logic [   WordW-1:0] frame_rdata_b;
 
-  assign frame_write_a = frames_open && (frame_i[SpyLaneMain].valid || frame_i[SpyLaneJet].valid);
-  assign frame_write_b = frames_open && (frame_i[SpyLanePup].valid || frame_i[SpyLaneTau].valid);
+  assign frame_write_a = frames_open_q && (frame_i[SpyLaneMain].valid || frame_i[SpyLaneJet].valid);
+  assign frame_write_b = frames_open_q && (frame_i[SpyLanePup].valid || frame_i[SpyLaneTau].valid);
   assign frame_addr_a = frame_i[SpyLaneMain].valid ? SpyAddrW'(frame_i[SpyLaneMain].index) :
       SpyAddrW'(FrameSecond) + SpyAddrW'(frame_i[SpyLaneJet].index);
   assign frame_addr_b = frame_i[SpyLanePup].valid ? SpyAddrW'(frame_i[SpyLanePup].index) :
@@ -655,6 +663,7 @@ module gpf_spy
 `endif
 
   `GPF_ASSERT(ArmWhileIdle, !ctrl_i.arm || !busy_q)
+  `GPF_ASSERT(FrameWindow, frames_open_q == (marked_q && busy_q && !aborted_q))
   `GPF_ASSERT(ArmWithoutStop, !(ctrl_i.arm && ctrl_i.stop))
   `GPF_ASSERT(MarkCarriesArmedBit, !mark_i.valid || armed_bit_q[mark_i.parity])
   `GPF_ASSERT(MarkWhileLive, !mark_i.valid || (live_prev_q && !marked_q))

@@ -148,8 +148,8 @@ module gpf_tau_framer
     end
   end
 
-  // Cleared at a clock edge, not at once, because the isolated counts, the event
-  // record and the capture tap reach the capture frame buffers within two flop stages.
+  // Cleared at a clock edge, not at once, because the isolated counts and the
+  // event record reach the capture frame buffers within two flop stages.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       isolated_count_q <= '0;
@@ -182,7 +182,6 @@ module gpf_tau_framer
   end
 
   // FRAME
-  spy_frame_t                   form;
   logic                         write_ok;
   logic                         dropped;
   logic        [WordIndexW-1:0] frame_word;
@@ -238,7 +237,8 @@ module gpf_tau_framer
       .tvalid_o     (tau_tvalid_o),
       .tready_i     (tau_tready_i),
       .tlast_o      (tau_tlast_o),
-      .form_o       (form)
+      .capture_i    (evt_q.tap.capture),
+      .spy_o        (spy_o)
   );
 
   // COUNTERS
@@ -260,19 +260,6 @@ module gpf_tau_framer
   end
 
   assign cnt_o = cnt_q;
-
-  // CAPTURE TAP
-  spy_frame_t spy_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      spy_q <= '0;
-    end else begin
-      spy_q <= (form.valid && evt_q.tap.capture) ? form : '0;
-    end
-  end
-
-  assign spy_o = spy_q;
 
   // CHECKS
 `ifndef SYNTHESIS
@@ -344,8 +331,6 @@ module gpf_tau_framer
               !(word_write_q && word_bank_q == read_bank_q && (strobe_q != '0 || body_word)))
   `GPF_ASSERT(TauCountAgrees, !decide || seed_count == int'(evt_q.seeds))
   `GPF_ASSERT(TausInSeedOrder, !decide || seeds_in_order)
-  `GPF_ASSERT(SpyFrameWhole, !(spy_o.valid && spy_o.index != '0) || ($past(spy_o.valid)
-              && spy_o.index == $past(spy_o.index) + 1'b1))
 `ifndef FORMAL
   `GPF_ASSERT_KNOWN(CloseKnown, {tau_close_i, evt_valid_i})
 `endif

@@ -238,7 +238,8 @@ module gpf_spy_checks
                                     read_buffer_q[1] == SpyBufFrameB);
   assign frame_buffer = read_buffer_q[1] == SpyBufFrameB;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Cleared at a clock edge, as the unit's read pulses are.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) read_q <= '0;
     else read_q <= {read_q[ReadDelay-1:1], access_i.read};
   end
