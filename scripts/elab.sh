@@ -24,8 +24,8 @@ if [[ $GPF_TOP != gpf_top ]]; then
 fi
 log=build/elab/reset_crossing.log
 if ! yosys -q -l "$log" -c scripts/reset_crossing.tcl; then
-  sed -n '/flops cleared by rst_ni/,/^ERROR/p' "$log" | head -60 >&2
-  echo "elab FAILED: a flop cleared by rst_ni, or rst_ni itself, lies within two flop stages of the exchange output group or a capture buffer (log: $log)" >&2
+  sed -n '/flops cleared by rst_ni/,/^ERROR/p' "$log" | grep -v '^$' | tail -40 >&2
+  echo "elab FAILED: a flop cleared by rst_ni at once, rst_ni itself or a memory lies within two flop stages of the exchange output group or a capture buffer, or a first-stage flop other than the expected single-bit enables samples rst_ni (log: $log)" >&2
   exit 1
 fi
 echo "elab passed: no flop cleared by rst_ni within two flop stages of the exchange output group or a capture buffer (log: $log)"
