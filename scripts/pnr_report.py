@@ -19,6 +19,7 @@ STA_LINES = {
     "slew": r"SLEW (\d+)",
     "capacitance": r"CAPACITANCE (\d+)",
     "fanout": r"FANOUT (\d+|none)",
+    "async_pins": r"ASYNC_PINS (\d+)",
     "recovery": rf"ASYNC (WC|BC) recovery ({NUMBER}) ({NUMBER}) (\d+)",
     "removal": rf"ASYNC (WC|BC) removal ({NUMBER}) ({NUMBER}) (\d+)",
     "other": rf"OTHER (WC|BC) (max|min) ({NUMBER}) ({NUMBER})",
@@ -95,16 +96,20 @@ def sta(work, unit, corner):
         raise Failure(f"{path} times the wrong corner or check")
     if lines["recovery"][0] != corner or lines["removal"][0] != corner:
         raise Failure(f"{path} gives recovery or removal of the wrong corner")
+    # A unit whose flops all clear at a clock edge has no pin to time, and
+    # then none may be timed. Otherwise some must be, at both checks.
+    pins = int(lines["async_pins"][0])
     resets = int(lines["recovery"][3])
-    if resets == 0 or resets != int(lines["removal"][3]):
-        raise Failure(f"{path}: reset pins timed for recovery {resets}, for removal {lines['removal'][3]}")
+    if (resets == 0) != (pins == 0) or resets != int(lines["removal"][3]):
+        raise Failure(f"{path}: of {pins} asynchronous pins, {resets} timed for recovery, "
+                      f"{lines['removal'][3]} for removal")
     if int(lines["endpoints"][0]) == 0:
         raise Failure(f"{path} found no endpoints")
     figures = {
         CHECK[corner]: (slack(lines["result"][2], path), float(lines["result"][3])),
         other: (slack(lines["other"][2], path), float(lines["other"][3])),
-        "recovery": slack(lines["recovery"][1], path),
-        "removal": slack(lines["removal"][1], path),
+        "recovery": slack(lines["recovery"][1], path) if pins else None,
+        "removal": slack(lines["removal"][1], path) if pins else None,
         "fanout": lines["fanout"][0] if lines["fanout"][0] == "none" else int(lines["fanout"][0]),
     }
     for key in ("unannotated", "unconstrained", "check_setup", "slew", "capacitance"):
@@ -208,7 +213,8 @@ def main():
         ("wires without parasitics", "unannotated"))]
     counts += [("router DRC violations", flow["drc"]), ("antenna violations", flow["antenna"])]
     # (title, text, failed)
-    rows = [(title, " / ".join(f"{value:.1f}" for value in values), min(values) < 0)
+    rows = [(title, " / ".join("none" if value is None else f"{value:.1f}" for value in values),
+             any(value is not None and value < 0 for value in values))
             for title, *values in slacks]
     rows += [(title, " / ".join(map(str, values)), any(value not in (0, "none") for value in values))
              for title, *values in counts]

@@ -126,6 +126,7 @@ if {[info exists ::env(GPF_SPEF)]} {
   }
 
   # RESET RECOVERY AND REMOVAL
+  puts "ASYNC_PINS [llength [all_registers -async_pins]]"
   puts "ASYNC $corner recovery [group_slack asynchronous max]"
   puts "ASYNC $corner removal [group_slack asynchronous min]"
 
