@@ -39,12 +39,14 @@ module gpf_framer_formal #(
   localparam int unsigned HaloMinusBit = 54;
 
   // RESET
-  logic init_q = 1'b1;
-  logic rst_ni;
+  // Reset is held for the two cycles that the interface asks of rst_ni. The
+  // capture tap's word has no reset and is cleared by the first edge.
+  logic [1:0] init_q = 2'b11;
+  logic       rst_ni;
 
-  always_ff @(posedge clk_i) init_q <= 1'b0;
+  always_ff @(posedge clk_i) init_q <= {1'b0, init_q[1]};
 
-  assign rst_ni = !init_q;
+  assign rst_ni = !init_q[0];
 
   // CADENCE GRID
   // An event may start on every grid slot or skip it, as after a lock loss.

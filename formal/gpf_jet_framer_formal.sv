@@ -23,12 +23,15 @@ module gpf_jet_framer_formal #(
   localparam int unsigned DroppedBit = 53;
 
   // RESET
-  logic init_q = 1'b1;
-  logic rst_ni;
+  // Reset is held for the two cycles that the interface asks of rst_ni. The
+  // frame sequence clears at a clock edge, so after a single reset cycle
+  // RecordHeld would read its random start through $past.
+  logic [1:0] init_q = 2'b11;
+  logic       rst_ni;
 
-  always_ff @(posedge clk_i) init_q <= 1'b0;
+  always_ff @(posedge clk_i) init_q <= {1'b0, init_q[1]};
 
-  assign rst_ni = !init_q;
+  assign rst_ni = !init_q[0];
 
   // CADENCE GRID
   // An event may start on every grid slot or skip it, as after a lock loss.

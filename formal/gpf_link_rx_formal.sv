@@ -21,17 +21,22 @@ module gpf_link_rx_formal #(
   localparam int unsigned AnnounceW = CountW + 1;
 
   // RESET
-  // Reset is asserted in the first cycle and may be asserted again in any later cycle.
-  logic init_q = 1'b1;
-  logic rst_ni;
-  logic out_of_reset_q;
+  // Reset is asserted in the first two cycles and may be asserted again in any
+  // later cycle, each time for at least two cycles, as the interface asks of
+  // rst_ni. Stage B and the open event clear at a clock edge, so after a single
+  // reset cycle the object register would still show a beat from before it.
+  logic [1:0] init_q = 2'b11;
+  logic       reset_q = 1'b0;
+  logic       rst_ni;
+  logic       out_of_reset_q;
 
   always_ff @(posedge clk_i) begin
-    init_q         <= 1'b0;
+    init_q         <= {1'b0, init_q[1]};
+    reset_q        <= reset_i;
     out_of_reset_q <= rst_ni;
   end
 
-  assign rst_ni = !init_q && !reset_i;
+  assign rst_ni = !init_q[0] && !reset_i && !reset_q;
 
   // STREAM SOURCE
   // A beat offered and not taken is held unchanged until it is taken.

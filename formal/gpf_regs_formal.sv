@@ -370,8 +370,10 @@ module gpf_regs_formal #(
   logic write_q;
   logic write_busy_q;
 
+  // The settings clear at the edge that samples rst_ni low, so the first cycle
+  // after reset is compared with their reset values.
   always_ff @(posedge clk_i) begin
-    cfg_prev_q   <= cfg;
+    cfg_prev_q   <= rst_ni ? cfg : SettingsDefault;
     write_q      <= write;
     write_busy_q <= write && busy;
   end

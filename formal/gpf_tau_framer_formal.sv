@@ -28,12 +28,14 @@ module gpf_tau_framer_formal #(
   localparam logic [TauCountW-1:0] CountMax = 7;
 
   // RESET
-  logic init_q = 1'b1;
-  logic rst_ni;
+  // Reset is held for the two cycles that the interface asks of rst_ni. The
+  // capture tap's word has no reset and is cleared by the first edge.
+  logic [1:0] init_q = 2'b11;
+  logic       rst_ni;
 
-  always_ff @(posedge clk_i) init_q <= 1'b0;
+  always_ff @(posedge clk_i) init_q <= {1'b0, init_q[1]};
 
-  assign rst_ni = !init_q;
+  assign rst_ni = !init_q[0];
 
   // CADENCE GRID
   // An event may start on every grid slot or skip it, as after a lock loss.
@@ -115,12 +117,12 @@ module gpf_tau_framer_formal #(
   end
 
   // DESIGN
-  logic                 ready;
-  logic     [WordW-1:0] tdata;
-  logic                 tvalid;
-  logic                 tlast;
-  tau_cnt_t             cnt;
-  spy_frame_t           spy;
+  logic                   ready;
+  logic       [WordW-1:0] tdata;
+  logic                   tvalid;
+  logic                   tlast;
+  tau_cnt_t               cnt;
+  spy_frame_t             spy;
 
   assign ready = Backpressure ? ready_i : 1'b1;
 
