@@ -22,7 +22,8 @@ integrator bridges the link and control clocks into it.
 
 ``rst_ni`` is asynchronous and active low. The integrator deasserts it
 synchronously to ``clk_i`` and holds it low for at least two rising edges of
-``clk_i``. While it is low:
+``clk_i``, not counting an edge in whose setup or hold window it falls. While
+it is low:
 
 - every link ``tready`` is low, every output ``tvalid`` is low and ``pready_o`` is low,
   so no port accepts a transfer while the logic behind it is in reset,

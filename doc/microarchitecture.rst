@@ -2342,24 +2342,25 @@ tap event on whole. None of these units needed a change.
 Frame tap
 ^^^^^^^^^
 
-``gpf_frame_buffer`` shows each word as it forms on ``form_o``, without a
-register: the header at ``start_i`` with index 0, then one word per sequence
-cycle through the trailer with ``word_q`` as index. ``written`` is the frame's
-write decision, ``write_ok`` at the start and ``write_q`` after it, and the
-word is the buffer's write data, so a written frame gives exactly the words
-the output buffer takes. A dropped frame gives the words it would have
-written.
+``gpf_frame_buffer`` forms each word as it goes to the output buffer: the
+header at ``start_i`` with index 0, then one word per sequence cycle through
+the trailer with ``word_q`` as index. ``written`` is the frame's write
+decision, ``write_ok`` at the start and ``write_q`` after it, and the word is
+the buffer's write data, so a written frame gives exactly the words the
+output buffer takes. A dropped frame gives the words it would have written.
+The frame buffer registers the formed word into ``spy_o`` when ``capture_i``
+says that the frame belongs to a marked event, and drives zero otherwise.
+Only the valid bit of ``spy_o`` is reset (Reset crossings).
 
-Each framer registers ``form_o`` into ``spy_o`` when its frame belongs to a
-marked event, and drives zero otherwise:
+Each framer drives ``capture_i``:
 
 - ``gpf_framer`` keeps the descriptor's capture bit from the decision. The
   next descriptor reaches ``desc_q`` in event cycle 267, while the frame is
   still being formed, so the bit cannot be read from ``desc_q`` after the
   header.
-- ``gpf_jet_framer`` reads ``frame_evt_i.tap.capture``, which the jet sums
+- ``gpf_jet_framer`` takes ``frame_evt_i.tap.capture``, which the jet sums
   hold from the strobe until the next one.
-- ``gpf_tau_framer`` reads its record ``evt_q.tap.capture``. A new record can
+- ``gpf_tau_framer`` takes its record ``evt_q.tap.capture``. A new record can
   only arrive with the trailer, and it takes effect one edge later.
 
 Beat tap
@@ -2376,10 +2377,9 @@ Checks
 - The region store asserts that a mark comes only for an event with its armed
   bit set, at most once in 48 cycles, and together with the descriptor's
   capture bit and crossing number.
-- Each framer asserts that a captured frame reaches ``spy_o`` whole, with
-  indices counting up from the header.
-- The frame buffer asserts that a formed word marked written is exactly a
-  buffer write.
+- The frame buffer asserts that a captured frame reaches ``spy_o`` whole,
+  with indices counting up from the header, and that a formed word marked
+  written is exactly a buffer write.
 - The formal harnesses of the three framers check ``spy_o`` cycle by cycle
   against their frame model, and the link receiver harness checks ``beat_o``
   against the port two cycles earlier.
@@ -2619,16 +2619,20 @@ logic only. Let E1 be the first rising edge in whose sampling window
 E0, and at E2 what the first stage took at E1 from a second stage that has
 held since E0. Both are values from before the reset. From E3 on, flops that
 sampled ``rst_ni`` low at E2 keep the cells quiet, because ``rst_ni`` stays
-low for at least two rising edges:
+low for at least two rising edges after E1. The only first-stage flops that
+sample ``rst_ni`` are single-bit enables whose cleared value blocks the group
+or the write, so at E2 a cell takes either nothing or a whole value:
 
 - The exchange output group is low, because ``live_q``, the one first-stage
   flop of the group that samples ``rst_ni``, is low from E2.
 - No trace or frame word is written, because the write enables take a
   synchronous clear at E1 or E2. These are ``trace_write_q`` for the trace
-  and ``marked_q``, ``busy_q`` and ``aborted_q``, which open the frame
-  writes, all in ``gpf_spy``. The link buffer write of a ``SPY_DATA`` access
-  accepted before the reset still lands, because its write path has no reset
-  (Access port).
+  and ``frames_open_q``, the frame window (marked, busy and not aborted), in
+  ``gpf_spy``, and the valid bit of each framer's capture tap in
+  ``gpf_frame_buffer``. The index and word of the tap have no reset, so a
+  word is never moved or split by a clear. The link buffer write of a
+  ``SPY_DATA`` access accepted before the reset still lands, because its
+  write path has no reset (Access port).
 
 The flops below take a synchronous clear (``always_ff @(posedge clk_i)``
 with ``if (!rst_ni)``), and so do the ``SPY_ADDR`` and ``SPY_FLAGS`` flops of
@@ -2671,15 +2675,14 @@ counter still clear at once.
        ``read_o``, the discard counts and the checks
    * - ``gpf_framer``
      - The descriptor and drain state, the halo flag queue, the trailer
-       counts and the capture tap (``spy_q``, ``frame_capture_q``)
+       counts and the capture bit ``frame_capture_q``
    * - ``gpf_frame_buffer``
      - The frame sequence (``seq_q``, ``word_q``, ``write_q``,
-       ``drop_pending_q``, ``crc_q``) and ``backlog_q``
-   * - ``gpf_jet_framer``
-     - The capture tap ``spy_q``
+       ``drop_pending_q``, ``crc_q``), ``backlog_q`` and the capture tap's
+       valid bit ``spy_valid_q``
    * - ``gpf_tau_framer``
-     - The capture tap ``spy_q``, the isolated counts, the event record
-       (``evt_q``, ``read_bank_q``) and the decision strobe ``strobe_q``
+     - The isolated counts, the event record (``evt_q``, ``read_bank_q``)
+       and the decision strobe ``strobe_q``
    * - ``gpf_jet_sums``
      - The frame record and word outputs (``frame_start_o``,
        ``frame_evt_o``, ``word_o``, ``word_valid_o``)
@@ -2697,9 +2700,11 @@ can resolve it differently, so the rule is checked on the structure.
 flops and from the buffer cells, a whole wire at a time, so a flop that
 drives another bit of a wire in a cone counts too. It fails when a flop of
 either stage is cleared by ``rst_ni`` at once, when ``rst_ni`` reaches the
-cells' inputs through logic only, when a group flop has an asynchronous
-clear or load, when the group has not exactly one first-stage flop that
-samples ``rst_ni``, or when it finds no group flop, an empty stage, not six
-buffer register files or no flag flops. That the write enables stop the
-buffer writes from E3 is left to review, because the check does not follow
-their clear.
+cells' inputs through logic only, when a memory lies in a cone (the walk
+cannot follow one), or when a group flop has an asynchronous clear or load.
+It also fails unless the first-stage flops that sample ``rst_ni`` are
+single-bit and exactly ``live_q`` for the group and the six enables above
+for the buffer writes, the write cones taken a bit at a time, and when it
+finds no group flop, an empty stage, not six buffer register files or no
+flag flops. That each enable blocks its write when cleared is left to
+review.
