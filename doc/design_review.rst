@@ -784,11 +784,16 @@ unit test of ``gpf_spy`` with its link units (``test_spy``).
        register file can take part of the word.
      - high
      - No flop of the two stages in front of a link or frame buffer register
-       file or a link flag flop is cleared by ``rst_ni`` at once, and the
-       write enables take a synchronous clear, so no trace or frame word is
-       written from the third edge after ``rst_ni`` falls.
+       file or a link flag flop is cleared by ``rst_ni`` at once. The only
+       first-stage flops that take a synchronous clear are single-bit write
+       enables: the trace write, one frame window flop (marked, busy and not
+       aborted) and the valid bit of each framer's capture tap, whose index
+       and word have no reset. So a word is written whole at its own word or
+       not at all, and none is written from the third edge after ``rst_ni``
+       falls.
      - ``make elab`` (``scripts/reset_crossing.tcl``). On the RTL before the
        synchronous clears it listed 16 first-stage registers (28 flop cells)
        and 91 second-stage registers (211 flop cells) cleared at once in
-       front of the buffers. The check does not follow the clear of the
-       write enables
+       front of the buffers, and it fails when a first-stage flop of a
+       buffer write other than the six enables samples ``rst_ni``. That each
+       enable blocks its write when cleared is left to review
