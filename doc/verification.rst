@@ -2037,8 +2037,8 @@ suite.
        to 607 neutrals per band (241 in band 3). A median of 1920 is not
        tried in band 3, and each edge of the range appears in one band only.
    * - PUPPI cone slice above the cell budget
-     - The four ``gpf_puppi_cone`` slices synthesize to 34,728 to 34,947
-       cells (``make synth`` at revision 4afd52a), and the slice's layout
+     - The four ``gpf_puppi_cone`` slices synthesize to 34,838 to 35,109
+       cells (``make synth`` at revision 97b6a4a), and the slice's layout
        has 34,875 (``make pnr`` at d2bc6c7), against the architecture's
        per-unit budget of about 30,000. In an earlier synthesis, at about
        34,800 cells per slice, the eight 512-entry reciprocal lookups took
@@ -2116,7 +2116,7 @@ suite.
        The model's counter bank is replaced for that test so that the preload
        enters as one increment.
    * - Thin hold margins
-     - The synthesized instance holds +1.3 ps at BC on an ideal clock
+     - The synthesized instance holds +0.3 ps at BC on an ideal clock
        (``make synth``). After routing, the smallest hold slacks at BC are
        +2.8 ps in the jet chain, +3.4 ps in the register block and +6.9 ps
        in the sorter (``make pnr``), each on a unit output timed against the
@@ -2160,7 +2160,7 @@ suite.
        zero delay, not the routed netlists of the units. The stream test
        sends six events (the first one locking and five checked) with every
        lane always ready and no APB write before its closing ``SWAP``. In
-       the run on the netlist of revision 4afd52a the frozen bank then held
+       the run on the netlist of revision 97b6a4a the frozen bank then held
        all 8 events that the run started (``EVENTS``). It runs outside CI.
    * - No fanout limit
      - Neither the ASAP7 libraries nor the SDC set a maximum fanout, so the

@@ -91,8 +91,8 @@ on the coverage models, so the test figures name `make coverage`.
 | Line and branch coverage | 90% per RTL file, 95% for the instance | 100% line in every file, instance 99.83% branch | `make coverage` |
 | Functional cover points | every point of the test plan | 221 of 221 | `make coverage` |
 | CI run time | about 30 minutes, at most 40 with 4 jobs on 8 cores | 49 min 10 s with 4 jobs on an idle 8-core machine, 66 min with 2 jobs beside two layouts (both missed) | `.ci/run` |
-| Synthesized instance, ideal clock | synthesized and timed | setup +886.8 ps (WC), hold +1.3 ps (BC), 482,656 cells | `make synth` |
-| Gate-level netlist | stream test passes, controls known after reset | both pass on the netlist of revision 4afd52a, whose RTL is the current one | `make gls` |
+| Synthesized instance, ideal clock | synthesized and timed | setup +777.6 ps (WC), hold +0.3 ps (BC), 479,821 cells | `make synth` |
+| Gate-level netlist | stream test passes, controls known after reset | both pass on the netlist of revision 97b6a4a, whose RTL is the current one | `make gls` |
 | Layout, unit by unit | routed, no DRC, slack at least 0 at WC and BC | every unit meets them at the current port budgets, figures in syn/README.rst | `make pnr BLOCK=<unit>` |
 | Histogram cases against the model | every case of the test plan | all 16 pass, and `hist_register_map` | `make coverage` (`test_top_hist`) |
 | Frozen bank after every swap | equal to the model, bins summing to the event count | equal and summing in every test that swaps | `make coverage` |
