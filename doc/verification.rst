@@ -1486,8 +1486,8 @@ excluded points per file.
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` (818 tests passed, in ``.ci/run`` at
-revision a6b1b20) gave the figures below. A line point is a Verilator block,
+The last run of ``make coverage`` (822 tests passed, in ``.ci/run`` at
+revision 12f0728) gave the figures below. A line point is a Verilator block,
 so the counts are blocks, not source lines.
 
 .. list-table::
@@ -1504,16 +1504,16 @@ so the counts are blocks, not source lines.
      - 100% (44 of 44)
      - 97.22% (35 of 36)
    * - ``gpf_framer.sv``
-     - 100% (14 of 14)
-     - 97.62% (41 of 42)
+     - 100% (15 of 15)
+     - 97.37% (37 of 38)
    * - Instance
-     - 100% (849 of 849)
-     - 99.83% (1,160 of 1,162)
+     - 100% (862 of 862)
+     - 99.83% (1,166 of 1,168)
    * - Cover points
      - 221 of 221 reached
      -
 
-The two uncovered points are explained below. The report lists 396 excluded
+The two uncovered points are explained below. The report lists 467 excluded
 points, each on a line of checker code or of a function evaluated at
 elaboration.
 
@@ -1528,7 +1528,7 @@ elaboration.
      - Shown unreachable. The condition reads the constant reset value of
        ``rmin_sq``, which is not zero. The same test on the committed value
        (line 79) is covered.
-   * - ``gpf_framer.sv`` line 157, the empty flag queue at a frame
+   * - ``gpf_framer.sv`` line 160, the empty flag queue at a frame
      - The flag queue of the halo exchange holds the flags of every event
        before its frame, and the queue's assertion forbids reading it empty.
 
@@ -1552,7 +1552,7 @@ Measured results
 ----------------
 
 The test, coverage, fault, proof and CI figures below come from ``.ci/run``
-at revision a6b1b20, except where a row names another. CI runs the tests once, on the coverage models, so their
+at revision 12f0728, except where a row names another. CI runs the tests once, on the coverage models, so their
 figures name ``make coverage``. The synthesis, gate-level and layout figures
 are in the layout notes with their revisions.
 
@@ -1776,9 +1776,13 @@ are in the layout notes with their revisions.
    * - One-line RTL faults caught
      - 30 faults drawn across the units, half in control logic, each killed
        or proved equivalent, at most two waived
-     - 153 faults, of which 140 killed, 10 proved equivalent by eqy (M09,
+     - 152 faults, of which 139 killed, 10 proved equivalent by eqy (M09,
        M23, M26, M30, M37, M43, M77, M78, M117 and M131), 2 waived (M14,
-       M31) and M137 neither killed nor proved, a known issue. The five
+       M31) and M137 neither killed nor proved, a known issue. M162 was
+       drawn by the script from the lines of the capture unit's frame window
+       and is killed. M153 and M154 (the capture taps of the jet and tau
+       framers) left the table, because their lines went with the tap into
+       the frame buffer, where M152 now faults the one tap line. The five
        newest (M157 to M161) were drawn by the script from the lines that the
        reset mends of the link buffer writes and the exchange output changed,
        four of them in control logic, and all five are killed. M06 (the reset
@@ -1903,13 +1907,13 @@ are in the layout notes with their revisions.
    * - CI run time
      - About 30 minutes, about 10 for lint, test and elaboration, and at most
        40 minutes with 4 jobs on 8 cores
-     - 49 min 10 s (2,950 s) with the default ``JOBS=4`` on a clean clone
-       with an empty HOME on an idle 8-core machine, at revision 3d3a542.
-       ``make coverage`` took 29 min 21 s of pytest for 822 tests, with
-       ``make mutants`` (3 jobs) and ``make formal`` (2 jobs) beside it, and
-       ``tau_bmc`` took 38 min 39 s. With ``JOBS=2`` beside two layouts, at
-       revision 0415d42 with the same tests and RTL, it took 66 min. Both
-       miss the 40 minutes.
+     - 57 min 8 s with the default ``JOBS=4`` on a clean clone with an
+       empty HOME on an 8-core machine at revision 12f0728, with a layout of
+       two threads beside it for its first 32 minutes. ``make coverage``
+       took 35 min 0 s of pytest for 822 tests, with ``make mutants`` (3
+       jobs) and ``make formal`` (2 jobs) beside it, and ``tau_bmc`` took
+       44 min 15 s. The last run on an idle machine, at revision 3d3a542,
+       took 49 min 10 s. Both miss the 40 minutes.
      - ``.ci/run``
    * - Synthesis, gate-level netlist and layouts
      - As in the layout notes
@@ -2003,8 +2007,8 @@ suite.
        that the four-band test tells the bands apart, not how well the suite
        catches a drawn fault.
    * - CI run time
-     - A ``.ci/run`` with ``JOBS=4`` on an idle 8-core machine took 49 min
-       10 s at revision 3d3a542.
+     - The last ``.ci/run`` took 57 min 8 s with ``JOBS=4`` on 8 cores
+       beside a layout (Measured results).
        The 40 minutes asked for and the half hour aimed at are therefore
        missed. The pytest session alone misses the ten minutes aimed at for
        lint, test and elaboration, and ``tau_bmc`` is the longest job beside
@@ -2045,9 +2049,9 @@ suite.
        about 4,800 of them. The slice is laid out whole and meets every
        check.
    * - Region store above the cell budget
-     - ``gpf_region_store`` synthesizes to 34,765 cells (``make synth`` at
-       revision 4afd52a), and its layout has 38,390 (``make pnr`` at
-       4afd52a), against the architecture's per-unit budget of about
+     - ``gpf_region_store`` synthesizes to 34,737 cells (``make synth`` at
+       revision 97b6a4a), and its layout has 39,289 (``make pnr`` at
+       252fe7e), against the architecture's per-unit budget of about
        30,000. It is laid out whole and meets every check.
    * - Time-zero clock edge in unit testbenches
      - With random initial values a unit testbench can see a clock edge at
@@ -2117,8 +2121,10 @@ suite.
        enters as one increment.
    * - Thin hold margins
      - The synthesized instance holds +0.3 ps at BC on an ideal clock
-       (``make synth``). After routing, the smallest hold slacks at BC are
-       +2.8 ps in the jet chain, +3.4 ps in the register block and +6.9 ps
+       (``make synth``), from the capture unit's link buffer read address to
+       a register file. In the units' layouts that pin is a unit input held
+       62 ps. After routing, the smallest hold slacks at BC are
+       +2.8 ps in the jet chain and in the register block and +6.9 ps
        in the sorter (``make pnr``), each on a unit output timed against the
        neighbour clock. The register files have one typical view, so the
        macro paths of these margins are not timed at the real corners.

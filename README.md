@@ -84,13 +84,13 @@ on the coverage models, so the test figures name `make coverage`.
 | Two-ended store | slot rules and conservation proved | proved unbounded at a capacity of 4 | `make formal` (`store_slots`) |
 | Sorter, framer, claim, commit, receiver, jet proofs | proved at small sizes, each depth stated | full proofs | `make formal` |
 | Proved properties as concurrent assertions | every property also run in Verilator | every property, each shown to fire on a fault | `make formal`, `make coverage` |
-| One-line RTL faults caught | 30 faults, half in control logic, each killed or proved equivalent, at most two waived | 153 faults, 140 killed, 10 equivalent, 2 waived (M14, M31), 1 neither killed nor proved (M137, a known issue) | `make mutants` |
+| One-line RTL faults caught | 30 faults, half in control logic, each killed or proved equivalent, at most two waived | 152 faults, 139 killed, 10 equivalent, 2 waived (M14, M31), 1 neither killed nor proved (M137, a known issue) | `make mutants` |
 | Lint | Verilator `-Wall` and slang clean, Verible format | clean on both builds, two waivers with reasons | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | none in `gpf_top` | `make elab` |
 | Reset crossings | no flop within two flop stages of the exchange output group or a capture buffer cleared by `rst_ni` at once, and no path from `rst_ni` to them through logic alone | none in `gpf_top` | `make elab` |
 | Line and branch coverage | 90% per RTL file, 95% for the instance | 100% line in every file, instance 99.83% branch | `make coverage` |
 | Functional cover points | every point of the test plan | 221 of 221 | `make coverage` |
-| CI run time | about 30 minutes, at most 40 with 4 jobs on 8 cores | 49 min 10 s with 4 jobs on an idle 8-core machine, 66 min with 2 jobs beside two layouts (both missed) | `.ci/run` |
+| CI run time | about 30 minutes, at most 40 with 4 jobs on 8 cores | 57 min 8 s with 4 jobs on 8 cores beside a two-thread layout, 49 min 10 s on an idle machine at an earlier revision (both missed) | `.ci/run` |
 | Synthesized instance, ideal clock | synthesized and timed | setup +777.6 ps (WC), hold +0.3 ps (BC), 479,821 cells | `make synth` |
 | Gate-level netlist | stream test passes, controls known after reset | both pass on the netlist of revision 97b6a4a, whose RTL is the current one | `make gls` |
 | Layout, unit by unit | routed, no DRC, slack at least 0 at WC and BC | every unit meets them at the current port budgets, figures in syn/README.rst | `make pnr BLOCK=<unit>` |
@@ -114,10 +114,10 @@ on the coverage models, so the test figures name `make coverage`.
 The list holds the targets missed or met in part and the known weaknesses.
 None of them hangs the block or loses or corrupts data.
 
-- Lint, test and elaboration take more than the ten minutes aimed at (29 min 21 s of pytest with 4 jobs on an idle machine, beside the fault runs and the proofs), and CI took 49 min 10 s there, so both the half hour and the 40 minutes aimed at are missed. The longest proof, `tau_bmc`, took 38 min 39 s of it.
+- Lint, test and elaboration take more than the ten minutes aimed at (35 min 0 s of pytest with 4 jobs beside the fault runs, the proofs and a layout), and CI took 57 min 8 s there, so both the half hour and the 40 minutes aimed at are missed. The longest proof, `tau_bmc`, took 44 min 15 s of it.
 - CI was not timed on two cores.
 - Paths between units are timed only against the SDC budgets, and the unit ports and the instance ports are timed from different clock edges (a neighbour clock 125 ps late, and the clock pin of a flop of the instance), which agree only where that flop's tree is 125 ps deep.
-- The jet chain and the register block hold by only +2.8 and +3.4 ps at BC after routing, and the register-file macros have one typical timing view, so their paths are not timed at the real corners.
+- The jet chain and the register block hold by only +2.8 ps each at BC after routing, and the register-file macros have one typical timing view, so their paths are not timed at the real corners.
 - `make pnr` does not check that the extracted network of a net reaches every pin of that net.
 - The cone slice and the region store are over the architecture's per-unit budget of about 30,000 cells.
 - The jet chain (28,259 cells), jet sums (9,038) and tau units (13,860, 19,373 and 10,719) are over the architecture's budgets.
