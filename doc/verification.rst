@@ -2168,6 +2168,17 @@ suite.
        lane always ready and no APB write before its closing ``SWAP``. In
        the run on the netlist of revision 97b6a4a the frozen bank then held
        all 8 events that the run started (``EVENTS``). It runs outside CI.
+   * - Reset-crossing enables checked by review
+     - ``make elab`` checks that the only first-stage flops that sample
+       ``rst_ni`` in front of the buffer writes are the six single-bit
+       enables. That each of them blocks its write when cleared rests on
+       review (microarchitecture, Reset crossings), not on a check.
+   * - Proofs and the clear at a reset edge
+     - The link receiver proof holds every reset for two cycles or more, as
+       the specification asks, so it does not cover a reset of one cycle.
+       The capture proof models its neighbouring units as clearing at once
+       in reset, while they now clear at the next edge, so no proof covers a
+       frame word or a mark that reaches the unit while ``rst_ni`` is low.
    * - No fanout limit
      - Neither the ASAP7 libraries nor the SDC set a maximum fanout, so the
        fanout check of ``make pnr`` has no limit to check and reports none.
