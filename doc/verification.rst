@@ -2143,7 +2143,7 @@ suite.
        a path between units or between instances.
    * - Unit layouts at several revisions
      - Each unit's figures come from ``make pnr`` at the revision named in the
-       layout notes, from 9d237c9 to a813b19. A unit keeps them while its
+       layout notes, from 79e83be to 97b6a4a. A unit keeps them while its
        synthesized RTL, the SDC and its effective configuration are
        unchanged, which we checked by the git history of ``rtl/`` and
        ``syn/``. The versions of the flow and its tools are not recorded.
